@@ -1,0 +1,55 @@
+# =============================================================================
+# Makefile : lint, tests, elaboration and synthesis of Kiang-ME
+# =============================================================================
+BUILD  ?= build
+JOBS   ?= $(shell nproc)
+ONLY   ?=
+
+include tools/tools.mk
+
+RTL_LIST   := rtl/kme.f
+UNIT_LIST  := $(sort $(wildcard dv/tests/unit_*.list))
+TOP_LIST   := dv/tests/top.list
+
+.PHONY: all lint test test-unit test-top elab synth mutants clean
+
+all: lint test elab
+
+# -----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on the shipped file list
+# -----------------------------------------------------------------------------
+lint:
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_top \
+	  rtl/lint/verilator.vlt -f $(RTL_LIST)
+	slang --top kme_top -Weverything -f $(RTL_LIST)
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+test: inputs
+	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(if $(ONLY),--only $(ONLY)) \
+	  $(UNIT_LIST) $(TOP_LIST)
+
+test-unit:
+	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(if $(ONLY),--only $(ONLY)) $(UNIT_LIST)
+
+test-top: inputs
+	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(if $(ONLY),--only $(ONLY)) $(TOP_LIST)
+
+inputs:
+	bash dv/tests/cases/make_inputs.sh $(BUILD)/inputs
+
+# -----------------------------------------------------------------------------
+# Elaboration and synthesis
+# -----------------------------------------------------------------------------
+elab:
+	$(ELAB_CMD) $(RTL_LIST)
+
+synth:
+	bash tools/synth.sh $(BUILD)/synth
+
+mutants:
+	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)
