@@ -1,0 +1,20 @@
+# =============================================================================
+# tools.mk : commands of the team's simulation and synthesis tools
+# =============================================================================
+# The Makefile and dv/run_tests.py reach these tools only through the
+# variables below, so a change of tools stays inside this folder.
+
+SIM_TOOL     := poppy
+SYN_TOOL     := gatesyn
+
+# One simulation run: compile (cached) and run at once
+SIM_TEMPLATE := $(SIM_TOOL) sim -f {flist} {csrc} --top {top} --seed {seed} --cache {cache} {plusargs}
+
+# Same run starting the design from a random two-state image
+SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module kme_top
+
+# Elaboration check with the chip rules, latches refused
+ELAB_CMD = $(SYN_TOOL) lint --top kme_top --rules chip --no-latches -f
+
+export SIM_TEMPLATE
+export SIM_RANDOM_INIT
