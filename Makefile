@@ -11,22 +11,25 @@ RTL_LIST   := rtl/kme.f
 UNIT_LIST  := $(sort $(wildcard dv/tests/unit_*.list))
 TOP_LIST   := dv/tests/top.list
 
-.PHONY: all lint test test-unit test-top elab synth mutants clean
+.PHONY: all check lint test test-unit test-top inputs model-test elab synth mutants clean
 
-all: lint test elab
+all: check
+
+# The command that continuous integration runs
+check: lint test elab
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on the shipped file list
 # -----------------------------------------------------------------------------
 lint:
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_top \
-	  rtl/lint/verilator.vlt -f $(RTL_LIST)
-	slang --top kme_top -Weverything -f $(RTL_LIST)
+	  rtl/lint/verilator.vlt -f rtl/kme_macros.f -f $(RTL_LIST)
+	slang --top kme_top -Weverything -f rtl/kme_macros.f -f $(RTL_LIST)
 
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-test: inputs
+test: inputs model-test
 	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(if $(ONLY),--only $(ONLY)) \
 	  $(UNIT_LIST) $(TOP_LIST)
 
@@ -36,8 +39,11 @@ test-unit:
 test-top: inputs
 	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(if $(ONLY),--only $(ONLY)) $(TOP_LIST)
 
+model-test:
+	bash dv/model/model_test.sh $(BUILD)/model
+
 inputs:
-	bash dv/tests/cases/make_inputs.sh $(BUILD)/inputs
+	bash dv/tests/cases/make_inputs.sh build/inputs
 
 # -----------------------------------------------------------------------------
 # Elaboration and synthesis

@@ -126,6 +126,7 @@ module kme_top (
   wire [    `KME_STATUS_W-1:0]  trl_status;
   wire                          trl_sent;
   wire                          results_idle;
+  reg                           bready_reg;
 
   // Window write and guard nets, one set per reference
   wire [                   1:0] win_wr_valid;
@@ -381,7 +382,16 @@ module kme_top (
   assign m_axi_wstrb   = {`KME_AXI_STRB_W{1'b0}};
   assign m_axi_wlast   = 1'b0;
   assign m_axi_wvalid  = 1'b0;
-  assign m_axi_bready  = rst_n;
+  assign m_axi_bready  = bready_reg;
+
+  // Write responses are taken from the first cycle after reset on
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bready_reg <= 1'b0;
+    end else begin
+      bready_reg <= 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Window memory, one ring per reference

@@ -1,0 +1,57 @@
+/* =============================================================================
+ * kme_model.h : reference model interface, called over DPI
+ * =============================================================================
+ */
+#ifndef KME_MODEL_H
+#define KME_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Picture slots */
+#define KME_PIC_CUR  0
+#define KME_PIC_REF0 1
+#define KME_PIC_REF1 2
+
+/* Synthetic picture kinds */
+#define KME_SYN_FLAT     0 /* every sample equals seed */
+#define KME_SYN_NOISE    1 /* uniform random samples from seed */
+#define KME_SYN_GRADIENT 2 /* smooth ramp, shifted by seed samples */
+
+/* Load frame 'frame' of a raw plane file: 8-bit samples are bytes, 10-bit
+ * samples are little-endian 16-bit words. Returns 0, or -1 on failure. */
+int kme_model_load(int slot, const char *path, int frame, int width,
+                   int height, int ten_bit);
+
+/* Make a synthetic picture in a slot. Returns 0, or -1 on failure. */
+int kme_model_synth(int slot, int kind, int seed, int width, int height,
+                    int ten_bit);
+
+/* Sample (x, y) of a loaded picture, for filling the memory model. */
+int kme_model_sample(int slot, int x, int y);
+
+/* Cost table entry T[index], index 0 to 63. */
+void kme_model_set_cost(int index, int value);
+
+/* Run the job on the loaded pictures. Returns the number of records. */
+int kme_model_run(int block, int two_ref, int rx, int ry, int cap, int early,
+                  int spatial, int coloc, int tag);
+
+/* Expected stream beat of record 'index', bits 31:0 in w0 up to 127:96 in w3. */
+void kme_model_record(int index, int *w0, int *w1, int *w2, int *w3);
+
+/* Direct computations at one point, independent of the search. */
+int kme_model_direct_sad(int ref, int bx, int by, int size, int px, int py);
+int kme_model_direct_cost(int ref, int bx, int by, int size, int px, int py,
+                          int pmvx, int pmvy);
+
+/* Mean best cost of an exhaustive search over the same window, for the
+ * quality comparison. Uses the job parameters of the last run. */
+double kme_model_exhaustive_mean_cost(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
