@@ -14,7 +14,7 @@ SIM_TEMPLATE := $(SIM_TOOL) sim -f {flist} {csrc} --top {top} --seed {seed} --ca
 SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module kme_top
 
 # Elaboration check with the chip rules, latches refused
-ELAB_CMD = $(SYN_TOOL) lint --top kme_top --rules chip --no-latches -f
+ELAB_CMD = $(SYN_TOOL) lint --top kme_top --rules chip --no-latches --blackbox fakeram7_64x256 rtl/macros/fakeram7_64x256.v -f
 
 export SIM_TEMPLATE
 export SIM_RANDOM_INIT

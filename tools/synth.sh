@@ -1,0 +1,16 @@
+#!/usr/bin/env bash
+# =============================================================================
+# synth.sh : runs synthesis and checks its report
+# =============================================================================
+set -euo pipefail
+out_dir=${1:-build/synth}
+mkdir -p "$out_dir"
+: "${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow folder}"
+export TMPDIR=/tmp
+gatesyn tools/synth.tcl "$out_dir" rtl/kme.f kme_top 2>&1 | tee "$out_dir/synth.log"
+status=${PIPESTATUS[0]}
+if [ "$status" -ne 0 ]; then
+  echo "synthesis failed with status $status"
+  exit 1
+fi
+python3 tools/synth_summary.py "$out_dir/synth.log" | tee "$out_dir/summary.txt"

@@ -1,0 +1,56 @@
+# =============================================================================
+# synth.tcl : synthesis of the whole engine at the slow corner
+# =============================================================================
+# Arguments: output folder, file list, top module.
+set out_dir   [lindex $argv 0]
+set file_list [lindex $argv 1]
+set top       [lindex $argv 2]
+
+set platform  $::env(FLOW_HOME)/platforms/asap7
+set lib_dir   $platform/lib/NLDM
+
+# -----------------------------------------------------------------------------
+# Libraries, slow corner, macros last
+# -----------------------------------------------------------------------------
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} [list \
+    $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+    $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+    $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+    $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+    $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+    $lib_dir/fakeram7_64x256.lib]
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+set sources {}
+set includes {}
+foreach line [split [string trim [read [open $file_list]]] "\n"] {
+  set line [string trim $line]
+  if {$line eq ""} { continue }
+  if {[string match "+incdir+*" $line]} {
+    lappend includes [string range $line 8 end]
+  } else {
+    lappend sources $line
+  }
+}
+set include_args {}
+foreach dir $includes { lappend include_args -include $dir }
+set_design_rules -same_polarity
+read_rtl -top $top {*}$include_args {*}$sources
+link_design $top
+read_sdc syn/kme.sdc
+
+set_thread_count 8
+synthesize -effort 2
+
+# -----------------------------------------------------------------------------
+# Results
+# -----------------------------------------------------------------------------
+write_netlist $out_dir/kme_top.v
+report_wns -max
+report_tns -max
+report_wns -min
+report_cell_usage
+report_checks -path_count 10 -group_path_count 10 -format end
+report_checks -path_count 1
