@@ -40,7 +40,19 @@ def parse(path):
     return rows
 
 
-def run(row, build, timeout):
+def builds(row):
+    template = os.environ.get('SIM_LINT_TEMPLATE')
+    if not template:
+        return False
+    command = template.format(flist=row['flist'], csrc=row['csrc'], top=row['top'])
+    result = subprocess.run(shlex.split(command), stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True)
+    return result.returncode == 0
+
+
+def run(row, build, timeout, build_check=False):
+    if build_check and not builds(row):
+        return row, False, 'did not build', 0.0
     template = os.environ.get('SIM_TEMPLATE')
     if not template:
         return row, False, 'SIM_TEMPLATE is not set', 0.0
@@ -74,16 +86,20 @@ def main():
     parser.add_argument('--jobs', type=int, default=os.cpu_count() or 2)
     parser.add_argument('--timeout', type=int, default=1800)
     parser.add_argument('--only', default=None, help='run rows whose name contains this')
+    parser.add_argument('--exact', default=None, help='run the row of this name')
+    parser.add_argument('--build-check', action='store_true', help='check that each row builds first')
     args = parser.parse_args()
     os.makedirs(os.path.join(args.build, 'logs'), exist_ok=True)
     rows = [row for path in args.lists for row in parse(path)]
     if args.only:
         rows = [row for row in rows if args.only in row['name']]
+    if args.exact:
+        rows = [row for row in rows if row['name'] == args.exact]
     if not rows:
         sys.exit('no test selected')
     passed = failed = known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run, row, args.build, args.timeout) for row in rows]
+        futures = [pool.submit(run, row, args.build, args.timeout, args.build_check) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, ok, log, seconds = future.result()
             if ok:

@@ -1,0 +1,92 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_mutants.py : applies each mutant to a copy and runs its test
+# =============================================================================
+"""Run the rows of the mutant table whose unit is listed as live.
+
+Each mutant is applied to a copy of rtl/ and dv/ in its own folder, and the
+row's test is run there. The mutant is killed when the test fails in
+simulation, the cycle watchdog included. A copy that does not build, a
+changed line or a wall-clock time-out is reported as such and fails the run.
+"""
+import argparse
+import csv
+import os
+import shutil
+import subprocess
+import sys
+
+
+def find_test(name):
+    for list_name in sorted(os.listdir('dv/tests')):
+        if not list_name.endswith('.list'):
+            continue
+        path = os.path.join('dv/tests', list_name)
+        for line in open(path):
+            fields = line.split('#', 1)[0].split()
+            if fields and fields[0] == name:
+                return path
+    return None
+
+
+def run_one(row, build, timeout):
+    folder = os.path.join(build, f'm{int(row["id"]):02d}')
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    for part in ('rtl', 'dv', 'tools'):
+        shutil.copytree(part, os.path.join(folder, part))
+    target = os.path.join(folder, row['file'])
+    lines = open(target).read().split('\n')
+    index = int(row['line']) - 1
+    if index >= len(lines) or lines[index].strip() != row['old']:
+        return 'line changed'
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row['new']
+    open(target, 'w').write('\n'.join(lines))
+    list_path = find_test(row['test'])
+    if list_path is None:
+        return 'test not found'
+    result = subprocess.run([sys.executable, 'dv/run_tests.py', '--build', 'build', '--jobs', '1',
+                             '--timeout', str(timeout), '--build-check', '--exact', row['test'], list_path],
+                            cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    output = result.stdout
+    if 'wall-clock timeout' in output or 'wall-clock timeout' in open_log(folder, row['test']):
+        return 'time-out'
+    if 'did not build' in output:
+        return 'does not build'
+    return 'killed' if result.returncode != 0 else 'survived'
+
+
+def open_log(folder, test):
+    path = os.path.join(folder, 'build', 'logs', test + '.log')
+    return open(path).read() if os.path.exists(path) else ''
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('--table', default='dv/mutants/mutants.csv')
+    parser.add_argument('--live', default='dv/mutants/live_units.txt')
+    parser.add_argument('--build', default='build/mutants')
+    parser.add_argument('--timeout', type=int, default=900)
+    args = parser.parse_args()
+
+    rows = list(csv.DictReader(open(args.table)))
+    live = {line.strip() for line in open(args.live) if line.strip() and not line.startswith('#')}
+    waived = {row['id'] for row in rows if row['result'].startswith('waived')}
+    selected = [row for row in rows if row['unit'] in live and row['id'] not in waived]
+    if not selected:
+        sys.exit('no mutant selected')
+    killed = failed = 0
+    for row in selected:
+        outcome = run_one(row, args.build, args.timeout)
+        ok = outcome == 'killed'
+        killed += ok
+        failed += not ok
+        print(f'{"PASS" if ok else "FAIL":5s} mutant {row["id"]:>3s} {row["unit"]:10s} {outcome:15s} '
+              f'{row["file"]}:{row["line"]}', flush=True)
+    print(f'{killed} passed, {failed} failed')
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == '__main__':
+    main()
