@@ -18,3 +18,7 @@ ELAB_CMD = $(SYN_TOOL) lint --top kme_top --rules chip --no-latches --blackbox f
 
 export SIM_TEMPLATE
 export SIM_RANDOM_INIT
+
+# Build check alone, for the mutant runs
+SIM_LINT_TEMPLATE := $(SIM_TOOL) sim --lint-only -f {flist} {csrc} --top {top}
+export SIM_LINT_TEMPLATE
