@@ -34,7 +34,11 @@ int kme_model_sample(int slot, int x, int y);
 /* Cost table entry T[index], index 0 to 63. */
 void kme_model_set_cost(int index, int value);
 
-/* Run the job on the loaded pictures. Returns the number of records. */
+/* Run the job on the loaded pictures. Returns the number of records, or -1
+ * when a picture is missing or a parameter is out of range. The co-located
+ * predictor is not modeled, so a job with COLOC set returns -1. The block
+ * size can be given as its code (0 to 3) or in samples (8 to 64), here and
+ * in the direct computations. */
 int kme_model_run(int block, int two_ref, int rx, int ry, int cap, int early,
                   int spatial, int coloc, int tag);
 
@@ -47,7 +51,8 @@ int kme_model_direct_cost(int ref, int bx, int by, int size, int px, int py,
                           int pmvx, int pmvy);
 
 /* Mean best cost of an exhaustive search over the same window, for the
- * quality comparison. Uses the job parameters of the last run. */
+ * quality comparison. Uses the job parameters, cost table and predicted
+ * vectors of the last run, and -1.0 when there is none. */
 double kme_model_exhaustive_mean_cost(void);
 
 #ifdef __cplusplus
