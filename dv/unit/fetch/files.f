@@ -1,0 +1,14 @@
++incdir+rtl/include
+rtl/kme_ctu_walk.v
+rtl/kme_fetch_band.v
+rtl/kme_fetch_cur.v
+rtl/kme_fetch_ar.v
+rtl/kme_fetch_rd.v
+rtl/kme_fetch.v
+rtl/sva/kme_fetch_sva.sv
+dv/unit/fetch/tb_fetch_pkg.sv
+dv/unit/fetch/tb_fetch_axi.sv
+dv/unit/fetch/tb_fetch_win.sv
+dv/unit/fetch/tb_fetch_cb.sv
+dv/unit/fetch/tb_fetch_search.sv
+dv/unit/fetch/tb_fetch.sv
