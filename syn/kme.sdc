@@ -20,7 +20,13 @@ set_clock_uncertainty 50 [get_clocks clk]
 # -----------------------------------------------------------------------------
 # The reset is left out until it is buffered in layout, so only data pins
 # carry delays before placement.
-set data_inputs  [remove_from_collection [all_inputs] [get_ports {clk rst_n}]]
+set data_inputs {}
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  if {$name ne "clk" && $name ne "rst_n"} {
+    lappend data_inputs $port
+  }
+}
 set data_outputs [all_outputs]
 
 set_input_delay  -max $input_max  -clock clk $data_inputs
