@@ -107,8 +107,9 @@ stripe only while hi - lo <= 12, writes every row of the stripe, and pulses
 stripe has landed.
 
 Within a stripe each band row y is written from source row clamp(y, 0, H-1).
-Rows above row 0 form one write with a repeat count, and so do rows below row
-H-1, so each source row is read once per stripe. For the columns:
+The band rows that map to one source row form one write entry with a repeat
+count, so row 0 and the rows above it are one entry, and so are row H-1 and
+the rows below it. Each source row is read once per stripe. For the columns:
 
 * stripe 0 lies wholly left of the picture, so the beat holding column 0 is
   read and sample 0 fills every word;
@@ -133,7 +134,15 @@ On the first R beat with a response other than OKAY, ``err_valid`` pulses once
 with the burst's start address, its source and the response. From then on, and
 whenever ``job_stop`` is high, no AR is issued, R beats are accepted and
 dropped, and no stripe lands and no slot fills. ``idle`` is high when no read
-is in flight and nothing is waiting to be written.
+is in flight and nothing is waiting to be written, which also happens in the
+middle of a job, so job control combines it with ``search_done``. A failed
+response that arrives after ``job_stop`` can still pulse ``err_valid``, and job
+control ignores it.
+
+A restart must never meet a land that the window still holds back. This
+follows from the order of events: ``row_release`` for a row comes only after
+the row's last CTU was dispatched, which needed the band's last stripe to be
+resident.
 
 Window Memory
 =============
@@ -187,7 +196,9 @@ gd_release      lo is set to the given word, which is at least lo and at
 job_clear       band 0, lo, mid and hi 0
 ==============  ===========================================================
 
-The hazard rule, checked by assertions in ``kme_window_sva``, is: a read uses
+A restart never comes with a claim, a land or a land still held back, and
+``job_clear`` also empties the landing FIFO. Reads accepted before
+``job_clear`` still return their tiles. The hazard rule, checked by assertions in ``kme_window_sva``, is: a read uses
 only words in [lo, mid), a write goes only to words in [mid, hi), and
 hi - lo never exceeds 16.
 
