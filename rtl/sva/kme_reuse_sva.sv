@@ -1,0 +1,29 @@
+// =============================================================================
+// kme_reuse_sva.sv : reuse register command range checks
+// =============================================================================
+`include "kme_defs.vh"
+
+module kme_reuse_sva (
+    input wire              clk,
+    input wire              rst_n,
+    input wire              shift_valid,
+    input wire signed [2:0] shift_dx,
+    input wire signed [2:0] shift_dy
+);
+
+  // ---------------------------------------------------------------------------
+  // Shift range
+  // ---------------------------------------------------------------------------
+  a_shift_dx_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_valid |-> shift_dx >= -3'sd2 && shift_dx <= 3'sd2)
+  else $error("shift_dx outside -2..2");
+
+  a_shift_dy_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_valid |-> shift_dy >= -3'sd2 && shift_dy <= 3'sd2)
+  else $error("shift_dy outside -2..2");
+
+endmodule
+
+bind kme_reuse kme_reuse_sva u_sva (.*);
