@@ -23,7 +23,7 @@ check: lint test elab
 # -----------------------------------------------------------------------------
 lint:
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_top \
-	  rtl/lint/verilator.vlt -f rtl/kme_macros.f -f $(RTL_LIST)
+	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(RTL_LIST)
 	slang --top kme_top -Weverything -f rtl/kme_macros.f -f $(RTL_LIST)
 
 # -----------------------------------------------------------------------------

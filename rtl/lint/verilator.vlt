@@ -1,2 +1,0 @@
-`verilator_config
-// Waivers, each with its reason
