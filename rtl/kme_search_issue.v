@@ -1,0 +1,275 @@
+// =============================================================================
+// kme_search_issue.v : point issue, window port arbitration, SAD operands
+// =============================================================================
+`include "kme_defs.vh"
+
+module kme_search_issue (
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire                       job_clear,
+    input wire [`KME_TABLE_BITS-1:0] prm_cost_table,
+
+    // Context points
+    input  wire [          `KME_CTX_N-1:0] ctx_ref,
+    input  wire [          `KME_CTX_N-1:0] pt_valid,
+    input  wire [          `KME_CTX_N-1:0] pt_win,
+    input  wire [`KME_CTX_N*`KME_XE_W-1:0] pt_x,
+    input  wire [`KME_CTX_N*`KME_YE_W-1:0] pt_y,
+    input  wire [        `KME_CTX_N*2-1:0] pt_use,
+    input  wire [        `KME_CTX_N*6-1:0] pt_abs_x,
+    input  wire [        `KME_CTX_N*6-1:0] pt_abs_y,
+    input  wire [        `KME_CTX_N*3-1:0] pt_k,
+    output wire [          `KME_CTX_N-1:0] pt_grant,
+
+    // Context neighborhood reads
+    input  wire [          `KME_CTX_N-1:0] ld_valid,
+    input  wire [`KME_CTX_N*`KME_XE_W-1:0] ld_x,
+    input  wire [`KME_CTX_N*`KME_YE_W-1:0] ld_y,
+    input  wire [        `KME_CTX_N*2-1:0] ld_use,
+    input  wire [          `KME_CTX_N-1:0] ld_qx,
+    input  wire [          `KME_CTX_N-1:0] ld_qy,
+    output wire [          `KME_CTX_N-1:0] ld_grant,
+
+    // Window read ports, reference 0 in the low half
+    input  wire [                 1:0] win_rd_ready,
+    output wire [                 1:0] win_rd_valid,
+    output wire [     2*`KME_XE_W-1:0] win_rd_x,
+    output wire [     2*`KME_YE_W-1:0] win_rd_y,
+    output wire [                 3:0] win_rd_use,
+    output wire [    2*`KME_TAG_W-1:0] win_rd_tag,
+    input  wire [2*`KME_TILE_BITS-1:0] win_rs_tile,
+
+    // Operand sources
+    input wire [`KME_CTX_N*`KME_TILE_BITS-1:0] cur_tile,
+    input wire [`KME_CTX_N*`KME_TILE_BITS-1:0] reuse_tile,
+    input wire [            `KME_CTX_N*16-1:0] col_valid,
+    input wire [            `KME_CTX_N*16-1:0] row_valid,
+
+    // SAD array operands
+    output wire                      sad_valid,
+    output wire [`KME_TILE_BITS-1:0] sad_cur,
+    output wire [`KME_TILE_BITS-1:0] sad_ref,
+    output wire [   `KME_TILE_N-1:0] sad_mask,
+    output wire [  `KME_VCOST_W-1:0] sad_vcost,
+    output wire [    `KME_TAG_W-1:0] sad_tag
+);
+
+  localparam N = `KME_CTX_N;
+  localparam CW = `KME_CTX_W;
+  localparam XW = `KME_XE_W;
+  localparam YW = `KME_YE_W;
+  localparam TW = `KME_TAG_W;
+  localparam TB = `KME_TILE_BITS;
+
+  // ---------------------------------------------------------------------------
+  // Round-robin pick
+  // ---------------------------------------------------------------------------
+  function [N-1:0] rr_pick;
+    input [N-1:0] request;
+    input [CW-1:0] first;
+    integer          step;
+    reg  [CW-1:0] index;
+    reg           found;
+    begin
+      rr_pick = {N{1'b0}};
+      found   = 1'b0;
+      for (step = 0; step < N; step = step + 1) begin
+        index = first + step[CW-1:0];
+        if (!found && request[index]) begin
+          rr_pick[index] = 1'b1;
+          found          = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function [CW-1:0] encode;
+    input [N-1:0] onehot;
+    integer index;
+    begin
+      encode = {CW{1'b0}};
+      for (index = 0; index < N; index = index + 1) begin
+        if (onehot[index]) encode = encode | index[CW-1:0];
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Per-context views of the flat buses
+  // ---------------------------------------------------------------------------
+  wire [XW-1:0] pt_x_of     [0:N-1];
+  wire [YW-1:0] pt_y_of     [0:N-1];
+  wire [   1:0] pt_use_of   [0:N-1];
+  wire [   5:0] pt_abs_x_of [0:N-1];
+  wire [   5:0] pt_abs_y_of [0:N-1];
+  wire [   2:0] pt_k_of     [0:N-1];
+  wire [XW-1:0] ld_x_of     [0:N-1];
+  wire [YW-1:0] ld_y_of     [0:N-1];
+  wire [   1:0] ld_use_of   [0:N-1];
+  wire [TB-1:0] cur_of      [0:N-1];
+  wire [TB-1:0] reuse_of    [0:N-1];
+  wire [  15:0] cols_of     [0:N-1];
+  wire [  15:0] rows_of     [0:N-1];
+  wire [TB-1:0] win_tile_of [  0:1];
+
+  genvar g;
+  generate
+    for (g = 0; g < N; g = g + 1) begin : g_view
+      assign pt_x_of[g]     = pt_x[g*XW+:XW];
+      assign pt_y_of[g]     = pt_y[g*YW+:YW];
+      assign pt_use_of[g]   = pt_use[g*2+:2];
+      assign pt_abs_x_of[g] = pt_abs_x[g*6+:6];
+      assign pt_abs_y_of[g] = pt_abs_y[g*6+:6];
+      assign pt_k_of[g]     = pt_k[g*3+:3];
+      assign ld_x_of[g]     = ld_x[g*XW+:XW];
+      assign ld_y_of[g]     = ld_y[g*YW+:YW];
+      assign ld_use_of[g]   = ld_use[g*2+:2];
+      assign cur_of[g]      = cur_tile[g*TB+:TB];
+      assign reuse_of[g]    = reuse_tile[g*TB+:TB];
+      assign cols_of[g]     = col_valid[g*16+:16];
+      assign rows_of[g]     = row_valid[g*16+:16];
+    end
+  endgenerate
+
+  assign win_tile_of[0] = win_rs_tile[0+:TB];
+  assign win_tile_of[1] = win_rs_tile[TB+:TB];
+
+  // ---------------------------------------------------------------------------
+  // Issue grant
+  // ---------------------------------------------------------------------------
+  // A window-sourced point goes only in a cycle where its port is ready, so
+  // the read transfers in the issue cycle and returns two cycles later.
+  reg  [CW-1:0] issue_first_reg;
+  reg  [CW-1:0] load_first_reg  [0:1];
+  reg  [ N-1:0] issue_request;
+  reg  [ N-1:0] load_request    [0:1];
+  reg  [ N-1:0] load_grant      [0:1];
+  reg  [   1:0] issue_port;
+  integer          c;
+  integer          r;
+
+  always @* begin
+    for (c = 0; c < N; c = c + 1) begin
+      issue_request[c] = pt_valid[c] && (!pt_win[c] || win_rd_ready[ctx_ref[c]]);
+    end
+  end
+
+  wire [ N-1:0] issue_grant = rr_pick(issue_request, issue_first_reg);
+  wire [CW-1:0] issue_ctx   = encode(issue_grant);
+  wire          issue_valid = |issue_grant;
+
+  always @* begin
+    for (r = 0; r < 2; r = r + 1) begin
+      issue_port[r] = issue_valid && pt_win[issue_ctx] && (ctx_ref[issue_ctx] == r[0]);
+      for (c = 0; c < N; c = c + 1) begin
+        load_request[r][c] = ld_valid[c] && (ctx_ref[c] == r[0]) && win_rd_ready[r] && !issue_port[r];
+      end
+      load_grant[r] = rr_pick(load_request[r], load_first_reg[r]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      issue_first_reg   <= {CW{1'b0}};
+      load_first_reg[0] <= {CW{1'b0}};
+      load_first_reg[1] <= {CW{1'b0}};
+    end else begin
+      if (issue_valid) issue_first_reg <= issue_ctx + 1'b1;
+      for (r = 0; r < 2; r = r + 1) begin
+        if (|load_grant[r]) load_first_reg[r] <= encode(load_grant[r]) + 1'b1;
+      end
+    end
+  end
+
+  assign pt_grant = issue_grant;
+  assign ld_grant = load_grant[0] | load_grant[1];
+
+  // ---------------------------------------------------------------------------
+  // Window read ports
+  // ---------------------------------------------------------------------------
+  wire [CW-1:0] load_ctx_0 = encode(load_grant[0]);
+  wire [CW-1:0] load_ctx_1 = encode(load_grant[1]);
+  wire [TW-1:0] issue_tag  = {{(TW - CW) {1'b0}}, issue_ctx};
+  wire [TW-1:0] load_tag_0 = {
+    {(TW - CW - 3) {1'b0}}, ld_qy[load_ctx_0], ld_qx[load_ctx_0], 1'b1, load_ctx_0
+  };
+  wire [TW-1:0] load_tag_1 = {
+    {(TW - CW - 3) {1'b0}}, ld_qy[load_ctx_1], ld_qx[load_ctx_1], 1'b1, load_ctx_1
+  };
+
+  assign win_rd_valid = {issue_port[1] || (|load_grant[1]), issue_port[0] || (|load_grant[0])};
+  assign win_rd_x[0+:XW] = issue_port[0] ? pt_x_of[issue_ctx] : ld_x_of[load_ctx_0];
+  assign win_rd_x[XW+:XW] = issue_port[1] ? pt_x_of[issue_ctx] : ld_x_of[load_ctx_1];
+  assign win_rd_y[0+:YW] = issue_port[0] ? pt_y_of[issue_ctx] : ld_y_of[load_ctx_0];
+  assign win_rd_y[YW+:YW] = issue_port[1] ? pt_y_of[issue_ctx] : ld_y_of[load_ctx_1];
+  assign win_rd_use[1:0] = issue_port[0] ? pt_use_of[issue_ctx] : ld_use_of[load_ctx_0];
+  assign win_rd_use[3:2] = issue_port[1] ? pt_use_of[issue_ctx] : ld_use_of[load_ctx_1];
+  assign win_rd_tag[0+:TW] = issue_port[0] ? issue_tag : load_tag_0;
+  assign win_rd_tag[TW+:TW] = issue_port[1] ? issue_tag : load_tag_1;
+
+  // ---------------------------------------------------------------------------
+  // Operand pipeline
+  // ---------------------------------------------------------------------------
+  // Stage 1 is the cycle after issue: the reuse registers see their select
+  // and the cost table is read. Stage 2 feeds the SAD array, where the window
+  // tile and the reuse tile both arrive.
+  reg                    s1_valid_reg;
+  reg  [         CW-1:0] s1_ctx_reg;
+  reg                    s1_win_reg;
+  reg                    s1_ref_reg;
+  reg  [            5:0] s1_abs_x_reg;
+  reg  [            5:0] s1_abs_y_reg;
+  reg  [            2:0] s1_k_reg;
+  reg                    s2_valid_reg;
+  reg  [         CW-1:0] s2_ctx_reg;
+  reg                    s2_win_reg;
+  reg                    s2_ref_reg;
+  reg  [            2:0] s2_k_reg;
+  reg  [`KME_TILE_N-1:0] s2_mask_reg;
+  wire [`KME_TILE_N-1:0] s1_mask;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+      s2_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= issue_valid;
+      s2_valid_reg <= s1_valid_reg;
+    end
+  end
+
+  generate
+    for (g = 0; g < `KME_TILE_N; g = g + 1) begin : g_mask
+      assign s1_mask[g] = rows_of[s1_ctx_reg][g/`KME_TILE_DIM] && cols_of[s1_ctx_reg][g%`KME_TILE_DIM];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    s1_ctx_reg   <= issue_ctx;
+    s1_win_reg   <= pt_win[issue_ctx];
+    s1_ref_reg   <= ctx_ref[issue_ctx];
+    s1_abs_x_reg <= pt_abs_x_of[issue_ctx];
+    s1_abs_y_reg <= pt_abs_y_of[issue_ctx];
+    s1_k_reg     <= pt_k_of[issue_ctx];
+    s2_ctx_reg   <= s1_ctx_reg;
+    s2_win_reg   <= s1_win_reg;
+    s2_ref_reg   <= s1_ref_reg;
+    s2_k_reg     <= s1_k_reg;
+    s2_mask_reg  <= s1_mask;
+  end
+
+  kme_search_vcost u_vcost (
+      .clk           (clk),
+      .prm_cost_table(prm_cost_table),
+      .in_abs_x      (s1_abs_x_reg),
+      .in_abs_y      (s1_abs_y_reg),
+      .out_vcost     (sad_vcost)
+  );
+
+  assign sad_valid = s2_valid_reg;
+  assign sad_cur   = cur_of[s2_ctx_reg];
+  assign sad_ref   = s2_win_reg ? win_tile_of[s2_ref_reg] : reuse_of[s2_ctx_reg];
+  assign sad_mask  = s2_mask_reg;
+  assign sad_tag   = {{(TW - CW - 3) {1'b0}}, s2_k_reg, s2_ctx_reg};
+
+endmodule

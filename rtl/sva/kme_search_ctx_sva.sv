@@ -1,0 +1,86 @@
+// =============================================================================
+// kme_search_ctx_sva.sv : search context invariants
+// =============================================================================
+`include "kme_defs.vh"
+
+module kme_search_ctx_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       job_clear,
+    input logic [2:0] st_reg,
+    input logic       dsp_valid,
+    input logic       cbq_valid,
+    input logic       cbq_grant,
+    input logic       cur_arrive,
+    input logic       loading,
+    input logic       p_valid_reg,
+    input logic       pt_grant,
+    input logic [3:0] out_reg,
+    input logic       sr_valid,
+    input logic       ld_valid,
+    input logic       ld_grant,
+    input logic       ld_ret,
+    input logic [2:0] ld_out_reg,
+    input logic       sh_valid_reg,
+    input logic       best_valid_reg,
+    input logic       fin_valid,
+    input logic       fin_grant
+);
+
+  localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [2:0] ST_CUR = 3'd1;
+  localparam logic [2:0] ST_ROUND = 3'd2;
+  localparam logic [2:0] ST_DECIDE = 3'd3;
+
+  // ---------------------------------------------------------------------------
+  // Requests only when offered
+  // ---------------------------------------------------------------------------
+  a_dispatch_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) dsp_valid |-> st_reg == ST_IDLE);
+
+  a_cb_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) cbq_grant |-> cbq_valid);
+
+  a_tile_in_cur :
+  assert property (@(posedge clk) disable iff (!rst_n) cur_arrive |-> st_reg == ST_CUR);
+
+  a_point_grant_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) pt_grant |-> p_valid_reg);
+
+  a_load_grant_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) ld_grant |-> ld_valid);
+
+  a_finish_grant_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) fin_grant |-> fin_valid);
+
+  // ---------------------------------------------------------------------------
+  // No issue while the current tile or the neighborhood loads
+  // ---------------------------------------------------------------------------
+  a_point_in_round :
+  assert property (@(posedge clk) disable iff (!rst_n) p_valid_reg |-> st_reg == ST_ROUND && !loading);
+
+  a_shift_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sh_valid_reg |-> out_reg == 4'd0 && !p_valid_reg && ld_out_reg == 3'd0);
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+  a_points_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) out_reg <= 4'd8);
+
+  a_result_expected :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear) sr_valid |-> out_reg != 4'd0);
+
+  a_loads_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) ld_out_reg <= 3'd4);
+
+  a_tile_expected :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear) ld_ret |-> ld_out_reg != 3'd0);
+
+  a_decide_with_best :
+  assert property (@(posedge clk) disable iff (!rst_n) st_reg == ST_DECIDE |-> best_valid_reg);
+
+endmodule
+
+bind kme_search_ctx kme_search_ctx_sva u_sva (.*);

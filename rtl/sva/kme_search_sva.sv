@@ -1,0 +1,222 @@
+// =============================================================================
+// kme_search_sva.sv : search controller handshake and latency checks
+// =============================================================================
+`include "kme_defs.vh"
+
+module kme_search_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic job_clear,
+    input logic job_stop,
+    input logic idle,
+    input logic done,
+
+    input logic                  cb_rd_valid,
+    input logic                  cb_rd_ready,
+    input logic [           1:0] cb_rd_slot,
+    input logic [           1:0] cb_rd_trow,
+    input logic [           1:0] cb_rd_tcol,
+    input logic [`KME_TAG_W-1:0] cb_rd_tag,
+    input logic                  cb_rs_valid,
+    input logic [`KME_TAG_W-1:0] cb_rs_tag,
+
+    input logic                      win0_rd_valid,
+    input logic                      win0_rd_ready,
+    input logic [     `KME_XE_W-1:0] win0_rd_x,
+    input logic [     `KME_YE_W-1:0] win0_rd_y,
+    input logic [               1:0] win0_rd_use,
+    input logic [    `KME_TAG_W-1:0] win0_rd_tag,
+    input logic                      win0_rs_valid,
+    input logic [    `KME_TAG_W-1:0] win0_rs_tag,
+    input logic [`KME_CTU_IDX_W-1:0] win0_gd_band,
+    input logic [   `KME_WORD_W-1:0] win0_gd_mid,
+    input logic                      win1_rd_valid,
+    input logic                      win1_rd_ready,
+    input logic [     `KME_XE_W-1:0] win1_rd_x,
+    input logic [     `KME_YE_W-1:0] win1_rd_y,
+    input logic [               1:0] win1_rd_use,
+    input logic [    `KME_TAG_W-1:0] win1_rd_tag,
+    input logic                      win1_rs_valid,
+    input logic [    `KME_TAG_W-1:0] win1_rs_tag,
+    input logic [`KME_CTU_IDX_W-1:0] win1_gd_band,
+    input logic [   `KME_WORD_W-1:0] win1_gd_mid,
+
+    input logic                    res_ctu_valid,
+    input logic                    res_ctu_ready,
+    input logic [`KME_REC_IDX_W:0] res_ctu_nrec,
+    input logic                    res_done_valid,
+
+    input logic                     dsp_take,
+    input logic [   `KME_CTX_N-1:0] ctx_dispatch,
+    input logic [   `KME_CTX_N-1:0] ctx_busy,
+    input logic [   `KME_CTX_N-1:0] ctx_ref,
+    input logic [   `KME_CTX_N-1:0] pt_grant,
+    input logic [   `KME_CTX_N-1:0] pt_win,
+    input logic [   `KME_CTX_N-1:0] fin_valid,
+    input logic [   `KME_CTX_N-1:0] fin_grant,
+    input logic [`KME_CTX_N*12-1:0] fin_block_y,
+    input logic                     sad_in_valid,
+    input logic [   `KME_TAG_W-1:0] sad_in_tag,
+    input logic                     sad_out_valid,
+    input logic [   `KME_TAG_W-1:0] sad_out_tag
+);
+
+  localparam int N = `KME_CTX_N;
+  localparam int CB_LAT = `KME_CB_RD_LAT;
+  localparam int WIN_LAT = `KME_WIN_RD_LAT;
+  localparam int ISSUE_TO_RESULT = WIN_LAT + `KME_SAD_LAT;
+
+  // ---------------------------------------------------------------------------
+  // Handshakes
+  // ---------------------------------------------------------------------------
+  a_cb_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+    cb_rd_valid && !cb_rd_ready |=> cb_rd_valid && $stable(
+      {cb_rd_slot, cb_rd_trow, cb_rd_tcol, cb_rd_tag}
+  ));
+
+  a_win0_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+    win0_rd_valid && !win0_rd_ready |=> win0_rd_valid && $stable(
+      {win0_rd_x, win0_rd_y, win0_rd_use, win0_rd_tag}
+  ));
+
+  a_win1_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+    win1_rd_valid && !win1_rd_ready |=> win1_rd_valid && $stable(
+      {win1_rd_x, win1_rd_y, win1_rd_use, win1_rd_tag}
+  ));
+
+  a_res_ctu_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+    res_ctu_valid && !res_ctu_ready |=> res_ctu_valid && $stable(
+      res_ctu_nrec
+  ));
+
+  a_win0_upper_unaligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    win0_rd_valid && win0_rd_use[1] |-> win0_rd_x[3:0] != 4'd0);
+
+  a_win1_upper_unaligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    win1_rd_valid && win1_rd_use[1] |-> win1_rd_x[3:0] != 4'd0);
+
+  // ---------------------------------------------------------------------------
+  // Response timing of the neighbours
+  // ---------------------------------------------------------------------------
+  a_cb_return :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+    cb_rd_valid && cb_rd_ready |-> ##CB_LAT cb_rs_valid && cb_rs_tag == $past(
+      cb_rd_tag, CB_LAT
+  ));
+
+  a_win0_return :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+    win0_rd_valid && win0_rd_ready |-> ##WIN_LAT win0_rs_valid &&
+                                       win0_rs_tag == $past(
+      win0_rd_tag, WIN_LAT
+  ));
+
+  a_win1_return :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+    win1_rd_valid && win1_rd_ready |-> ##WIN_LAT win1_rs_valid &&
+                                       win1_rs_tag == $past(
+      win1_rd_tag, WIN_LAT
+  ));
+
+  // ---------------------------------------------------------------------------
+  // Window reads only of resident words of the searched CTU's band
+  // ---------------------------------------------------------------------------
+  wire [`KME_WORD_W-1:0] w0_lower = win0_rd_x[`KME_XE_W-1:4];
+  wire [`KME_WORD_W-1:0] w0_upper = w0_lower + 1'b1;
+  wire [`KME_WORD_W-1:0] w1_lower = win1_rd_x[`KME_XE_W-1:4];
+  wire [`KME_WORD_W-1:0] w1_upper = w1_lower + 1'b1;
+  wire [ `KME_CTX_W-1:0] w0_ctx   = win0_rd_tag[`KME_CTX_W-1:0];
+  wire [ `KME_CTX_W-1:0] w1_ctx   = win1_rd_tag[`KME_CTX_W-1:0];
+
+  a_win0_resident :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    win0_rd_valid |-> (!win0_rd_use[0] || w0_lower < win0_gd_mid) && (!win0_rd_use[1] || w0_upper < win0_gd_mid) &&
+                      (win0_gd_band == fin_block_y[w0_ctx*12+6+:6]) && !ctx_ref[w0_ctx]);
+
+  a_win1_resident :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    win1_rd_valid |-> (!win1_rd_use[0] || w1_lower < win1_gd_mid) && (!win1_rd_use[1] || w1_upper < win1_gd_mid) &&
+                      (win1_gd_band == fin_block_y[w1_ctx*12+6+:6]) && ctx_ref[w1_ctx]);
+
+  // ---------------------------------------------------------------------------
+  // Issue and loop latency
+  // ---------------------------------------------------------------------------
+  a_issue_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pt_grant));
+
+  // A grant in the cycle that reset is sampled never reaches the array
+  a_operands_two_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n) sad_in_valid == ($past(
+      pt_grant != '0 && rst_n, 2
+  ) && $past(
+      rst_n, 1
+  )));
+
+  for (genvar c = 0; c < N; c++) begin : g_loop
+    a_result_returns :
+    assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+      pt_grant[c] |-> ##ISSUE_TO_RESULT sad_out_valid && sad_out_tag[`KME_CTX_W-1:0] == c);
+
+    a_window_operand :
+    assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+      pt_grant[c] && pt_win[c] |-> ##WIN_LAT (ctx_ref[c] ? win1_rs_valid : win0_rs_valid));
+
+    a_finish_held :
+    assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+      fin_valid[c] && !fin_grant[c] |=> fin_valid[c]);
+
+    a_dispatch_free :
+    assert property (@(posedge clk) disable iff (!rst_n) ctx_dispatch[c] |-> !ctx_busy[c]);
+
+    a_free_after_report :
+    assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+      ctx_busy[c] ##1 !ctx_busy[c] |-> $past(
+        fin_grant[c]
+    ));
+  end
+
+  // The issue-to-update loop is ISSUE_TO_RESULT cycles plus the update register
+  initial assert (ISSUE_TO_RESULT + 1 <= 12);
+
+  // ---------------------------------------------------------------------------
+  // One report per dispatched search
+  // ---------------------------------------------------------------------------
+  int open_searches;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) open_searches <= 0;
+    else open_searches <= open_searches + (dsp_take ? 1 : 0) - (res_done_valid ? 1 : 0);
+  end
+
+  a_report_dispatched :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+    res_done_valid |-> open_searches + (dsp_take ? 1 : 0) > 0);
+
+  a_report_all :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> open_searches == 0);
+
+  a_report_after_pick :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+    (fin_grant != '0) |=> res_done_valid);
+
+  // ---------------------------------------------------------------------------
+  // Job control
+  // ---------------------------------------------------------------------------
+  a_no_dispatch_on_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) job_stop |-> !dsp_take);
+
+  a_clear_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) job_clear |-> idle);
+
+  a_done_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) done && !job_clear |=> done);
+
+endmodule
+
+bind kme_search kme_search_sva u_sva (.*);
