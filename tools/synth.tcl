@@ -54,3 +54,4 @@ report_wns -min
 report_cell_usage
 report_checks -path_count 10 -group_path_count 10 -format end
 report_checks -path_count 1
+report_estimate -path_count 10
