@@ -1,0 +1,137 @@
+// =============================================================================
+// kme_job_ctrl_sva.sv : job queue, frame start and trailer checks
+// =============================================================================
+`include "kme_defs.vh"
+
+module kme_job_ctrl_sva (
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire                      job_push,
+    input wire [               1:0] queue_level,
+    input wire                      abort_req,
+    input wire                      job_clear,
+    input wire                      job_stop,
+    input wire [    `KME_JOB_W-1:0] job_active,
+    input wire                      search_ctu_valid,
+    input wire                      search_ctu_ready,
+    input wire [`KME_CTU_IDX_W-1:0] search_ctu_col,
+    input wire [`KME_CTU_IDX_W-1:0] search_ctu_row,
+    input wire                      search_ctu_row_first,
+    input wire                      search_ctu_row_last,
+    input wire                      search_ctu_last,
+    input wire                      fetch_err_valid,
+    input wire                      trl_valid,
+    input wire                      trl_ready,
+    input wire [              15:0] trl_tag,
+    input wire [ `KME_STATUS_W-1:0] trl_status,
+    input wire                      trl_sent,
+    input wire                      sts_busy,
+    input wire                      sts_draining,
+    input wire                      ev_done,
+    input wire                      ev_error,
+    input wire                      ev_job_end,
+    input wire [               1:0] flush_left_reg
+);
+
+  // ---------------------------------------------------------------------------
+  // Trailer in flight
+  // ---------------------------------------------------------------------------
+  logic trl_outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trl_outstanding <= 1'b0;
+    end else if (trl_sent) begin
+      trl_outstanding <= 1'b0;
+    end else if (trl_valid && trl_ready) begin
+      trl_outstanding <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Queue
+  // ---------------------------------------------------------------------------
+  a_level_max :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_level <= 2'd2);
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> queue_level != 2'd2);
+
+  a_flush_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_left_reg <= queue_level);
+
+  // ---------------------------------------------------------------------------
+  // Running job
+  // ---------------------------------------------------------------------------
+  a_clear_from_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) job_clear |-> $past(!sts_busy) && sts_busy);
+
+  a_clear_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) job_clear |=> !job_clear);
+
+  a_active_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !job_clear |-> $stable(job_active));
+
+  a_stop_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      job_stop
+  ) |-> $past(
+      abort_req || fetch_err_valid
+  ));
+
+  a_stop_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(job_stop) |-> job_clear);
+
+  a_draining_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) sts_draining |-> sts_busy);
+
+  // ---------------------------------------------------------------------------
+  // CTU descriptors
+  // ---------------------------------------------------------------------------
+  a_ctu_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_ctu_valid && !search_ctu_ready && !job_stop && !job_clear |=>
+      search_ctu_valid && $stable(
+      search_ctu_col
+  ) && $stable(
+      search_ctu_row
+  ) && $stable(
+      search_ctu_row_first
+  ) && $stable(
+      search_ctu_row_last
+  ) && $stable(
+      search_ctu_last
+  ));
+
+  a_ctu_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_ctu_valid |-> search_ctu_row_first == (search_ctu_col == '0) &&
+      (!search_ctu_last || search_ctu_row_last));
+
+  // ---------------------------------------------------------------------------
+  // Trailers
+  // ---------------------------------------------------------------------------
+  a_trl_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trl_valid && !trl_ready |=> trl_valid && $stable(
+      trl_tag
+  ) && $stable(
+      trl_status
+  ));
+
+  a_trl_one :
+  assert property (@(posedge clk) disable iff (!rst_n) trl_valid |-> !trl_outstanding);
+
+  a_trl_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) trl_valid |-> sts_busy);
+
+  a_sent_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trl_sent |-> trl_outstanding || (trl_valid && trl_ready));
+
+  a_end_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) (ev_done || ev_error) |-> ev_job_end);
+
+endmodule
+
+bind kme_job_ctrl kme_job_ctrl_sva u_sva (.*);
