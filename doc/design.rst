@@ -76,8 +76,12 @@ control then hands a trailer command with status done to the results unit and
 waits for ``trl_sent``. After an abort or error it waits for ``fetch_idle``
 and ``search_idle``, hands over the running job's trailer and then one flushed
 trailer for each job that was queued at the acceptance, each after the
-previous ``trl_sent``. A frame starts one cycle after the last trailer is
-sent, if a job is queued.
+previous ``trl_sent``. If a job is queued, ``job_clear`` is pulsed two
+cycles after the last ``trl_sent``, or two cycles after a push into an empty
+queue of an idle engine. ``search_done`` and ``fetch_idle`` are ignored in the
+``job_clear`` cycle, because they still describe the previous job then.
+Register writes of SUBMIT and ABORT reach job control one cycle after the
+write is accepted, and every event to the register block is registered.
 
 ``kme_ctu_walk`` emits one descriptor per CTU in raster order after
 ``start``, with the CTU's column and row indices and the first, last-in-row and

@@ -211,11 +211,14 @@ that was queued when the abort was accepted, in queue order, and sets
 ``ABORTED``. Jobs submitted after the abort was accepted stay queued, and the
 first of them starts without another submit once those trailers are sent.
 An abort while no job runs flushes the queued jobs in the same way and sets
-``ABORTED``. An abort accepted during the drain of an earlier abort or error
-acts once that drain's trailers are sent, as an abort while no job runs. A
-write of 1 to both ``CTRL.ABORT`` and ``CTRL.SUBMIT`` acts as the abort
-followed by the submit. An abort in the cycle that the running job completes does not
-change that job: its trailer is done, and the abort acts on the queued jobs.
+``ABORTED``. An abort accepted during the drain of an earlier abort or error,
+or while a completed job's trailer waits for the stream, is held. It acts once
+those trailers are sent, as an abort while no job runs, so it flushes every
+job queued at that time. A write of 1 to both ``CTRL.ABORT`` and
+``CTRL.SUBMIT`` acts as the abort followed by the submit, and the submit sees
+the queue level from before the abort. An abort in the cycle that the running job completes does not
+change that job: its trailer is done, and the abort acts on the queued jobs
+once that trailer is sent.
 
 Error
 -----
@@ -399,8 +402,9 @@ Submit that fails the check with a full queue  CFG_ERR only
 Abort in the completion cycle of a job         The job ends done, queued jobs are flushed
 Abort and error in one cycle                   Abort wins, status aborted
 Error during an abort drain                    Ignored, the status stays aborted
-Abort during an abort or error drain           Acts once the drain's trailers are sent, as an
-                                               abort while idle
+Abort during a drain or a pending trailer      Held until those trailers are sent, then acts
+                                               as an abort while idle
+Abort, error and completion in one cycle       Abort beats error, error beats completion
 Submit during an abort or error drain          Stays queued and starts after the drain
 Abort and submit in one CTRL write             Abort acts first, so the new job stays queued
 Field read and write of one buffer             Reads of a CTU precede its searches and writes
