@@ -38,6 +38,13 @@ CONTROL_WORDS = re.compile(
     r'valid|ready|state|count|full|empty|done|stop|clear|release|claim|land|'
     r'busy|idle|flag|first|last|pointer|level|pending|grant|select|start')
 
+# First test to run against a mutant of each unit
+TEST_OF = {
+    'regs': 'unit_regs', 'job_ctrl': 'unit_job_ctrl', 'fetch': 'fetch_two_ref',
+    'window': 'unit_window', 'cur_buf': 'unit_cur_buf', 'sad': 'unit_sad_s1',
+    'reuse': 'unit_reuse_s1', 'search': 'search_random_s1', 'results': 'unit_results_s1',
+}
+
 UNIT_OF = {
     'kme_regs': 'regs', 'kme_job_ctrl': 'job_ctrl', 'kme_ctu_walk': 'job_ctrl',
     'kme_fetch': 'fetch', 'kme_window': 'window', 'kme_ram_sp': 'window',
@@ -128,7 +135,7 @@ def main():
             continue
         unit = unit_of(path)
         rows.append(dict(id=str(next_id), unit=unit, kind=kind, file=path, line=number,
-                         old=old.strip(), new=new.strip(), test=f'unit_{unit}', result='not run'))
+                         old=old.strip(), new=new.strip(), test=TEST_OF[unit], result='not run'))
         next_id += 1
 
     fields = ['id', 'unit', 'kind', 'file', 'line', 'old', 'new', 'test', 'result']
