@@ -33,7 +33,7 @@ def run_one(row, build, timeout):
     folder = os.path.join(build, f'm{int(row["id"]):02d}')
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
-    for part in ('rtl', 'dv', 'tools'):
+    for part in ('rtl', 'dv', 'tools', 'sw'):
         shutil.copytree(part, os.path.join(folder, part))
     target = os.path.join(folder, row['file'])
     lines = open(target).read().split('\n')
