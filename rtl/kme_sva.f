@@ -1,4 +1,5 @@
 rtl/sva/kme_cur_buf_sva.sv
+rtl/sva/kme_fetch_band_sva.sv
 rtl/sva/kme_fetch_sva.sv
 rtl/sva/kme_job_ctrl_sva.sv
 rtl/sva/kme_regs_sva.sv

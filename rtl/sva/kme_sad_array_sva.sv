@@ -12,7 +12,10 @@ module kme_sad_array_sva (
     input wire                  in_quad_en,
     input wire [`KME_TAG_W-1:0] in_tag,
     input wire                  out_valid,
-    input wire [`KME_TAG_W-1:0] out_tag
+    input wire [`KME_TAG_W-1:0] out_tag,
+    input wire [             4:0] valid_pipe_reg,
+    input wire [             4:0] first_pipe_reg,
+    input wire [             4:0] last_pipe_reg
 );
 
   localparam LAT = `KME_SAD_LAT;
@@ -64,6 +67,14 @@ module kme_sad_array_sva (
       in_tag, LAT
   ))
   else $error("out_tag differs from in_tag");
+
+  // ---------------------------------------------------------------------------
+  // Reset state
+  // ---------------------------------------------------------------------------
+  a_pipe_empty_after_reset :
+  assert property (@(posedge clk) $past(!rst_n) |->
+      valid_pipe_reg == 5'd0 && first_pipe_reg == 5'd0 && last_pipe_reg == 5'd0)
+  else $error("candidate flags left in the pipeline by reset");
 
 endmodule
 

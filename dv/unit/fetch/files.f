@@ -6,6 +6,7 @@ rtl/kme_fetch_ar.v
 rtl/kme_fetch_rd.v
 rtl/kme_fetch.v
 rtl/sva/kme_fetch_sva.sv
+rtl/sva/kme_fetch_band_sva.sv
 dv/unit/fetch/tb_fetch_pkg.sv
 dv/unit/fetch/tb_fetch_axi.sv
 dv/unit/fetch/tb_fetch_win.sv
