@@ -16,7 +16,7 @@ TOP_LIST   := dv/tests/top.list
 all: check
 
 # The command that continuous integration runs
-check: lint test elab
+check: lint test elab mutants
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on the shipped file list
@@ -55,7 +55,7 @@ synth:
 	bash tools/synth.sh $(BUILD)/synth
 
 mutants:
-	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants
+	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

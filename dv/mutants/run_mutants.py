@@ -10,6 +10,7 @@ simulation, the cycle watchdog included. A copy that does not build, a
 changed line or a wall-clock time-out is reported as such and fails the run.
 """
 import argparse
+import concurrent.futures
 import csv
 import os
 import shutil
@@ -68,6 +69,7 @@ def main():
     parser.add_argument('--live', default='dv/mutants/live_units.txt')
     parser.add_argument('--build', default='build/mutants')
     parser.add_argument('--timeout', type=int, default=900)
+    parser.add_argument('--jobs', type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
 
     rows = list(csv.DictReader(open(args.table)))
@@ -77,8 +79,9 @@ def main():
     if not selected:
         sys.exit('no mutant selected')
     killed = failed = 0
-    for row in selected:
-        outcome = run_one(row, args.build, args.timeout)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_one(row, args.build, args.timeout), selected))
+    for row, outcome in zip(selected, outcomes):
         ok = outcome == 'killed'
         killed += ok
         failed += not ok
