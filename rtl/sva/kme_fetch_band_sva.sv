@@ -14,8 +14,12 @@ module kme_fetch_band_sva (
   // ---------------------------------------------------------------------------
   // Reset and job start state
   // ---------------------------------------------------------------------------
+  // The first edge has no sampled reset behind it, so the check waits for it
+  bit armed = 1'b0;
+  always @(posedge clk) armed <= 1'b1;
+
   a_idle_after_clear :
-  assert property (@(posedge clk) $past(!rst_n || job_clear) |-> state_reg == 4'd0 && nbands_reg == 7'd0)
+  assert property (@(posedge clk) armed && $past(!rst_n || job_clear) |-> state_reg == 4'd0 && nbands_reg == 7'd0)
   else $error("band walker not cleared by reset or job_clear");
 
 endmodule

@@ -71,8 +71,12 @@ module kme_sad_array_sva (
   // ---------------------------------------------------------------------------
   // Reset state
   // ---------------------------------------------------------------------------
+  // The first edge has no sampled reset behind it, so the check waits for it
+  bit armed = 1'b0;
+  always @(posedge clk) armed <= 1'b1;
+
   a_pipe_empty_after_reset :
-  assert property (@(posedge clk) $past(!rst_n) |->
+  assert property (@(posedge clk) armed && $past(!rst_n) |->
       valid_pipe_reg == 5'd0 && first_pipe_reg == 5'd0 && last_pipe_reg == 5'd0)
   else $error("candidate flags left in the pipeline by reset");
 
