@@ -179,7 +179,10 @@ ring sample (rd_x + j, rd_y + i) on ``rs_tile``, with ``rs_tag``, exactly
 ``KME_WIN_RD_LAT`` cycles after the request transfer. It uses word rd_x >> 4
 when ``rd_use[0]`` is set and word (rd_x >> 4) + 1 when ``rd_use[1]`` is set.
 The requester sets ``rd_use[1]`` only when rd_x mod 16 is not zero. Samples of
-unused words are zero.
+unused words are zero. A neighborhood read of a context whose center sits at
+-RX in the leftmost block column can start two samples left of extended x 0.
+``rd_x`` then wraps modulo 8192, only the upper word is used, and the guard
+compares word indices modulo 512.
 
 Column guard
 ------------
@@ -289,8 +292,12 @@ array two cycles after issue, whichever source they come from. The loop from
 issue to the context's best-cost update is at most 12 cycles. The vector cost
 is looked up in the cost table during the two operand cycles.
 
+Bits 1:0 of every read and SAD tag name the context. Window tags also carry a
+neighborhood-read flag and the tile position in bits 4:2.
+
 Results are written to the results unit as each search finishes, in any
-order, with the record index and the half of its CTU.
+order, with the record index and the half of its CTU. Two contexts that finish
+in one cycle are reported one after the other.
 
 Results
 =======
