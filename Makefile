@@ -11,12 +11,12 @@ RTL_LIST   := rtl/kme.f
 UNIT_LIST  := $(sort $(wildcard dv/tests/unit_*.list))
 TOP_LIST   := dv/tests/top.list
 
-.PHONY: all check lint test test-unit test-top inputs model-test elab synth mutants clean
+.PHONY: all check lint test test-unit test-top test-verilator inputs model-test elab synth mutants clean
 
 all: check
 
 # The command that continuous integration runs
-check: lint test elab mutants
+check: lint test test-verilator elab mutants
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on the shipped file list
@@ -38,6 +38,18 @@ test-unit:
 
 test-top: inputs
 	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(if $(ONLY),--only $(ONLY)) $(TOP_LIST)
+
+# The same top-level testbench built by Verilator, which later measures
+# coverage. One scenario runs to show that the build works. Lint warnings are
+# off here because make lint checks the RTL on its own.
+test-verilator: inputs
+	mkdir -p $(BUILD)
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_top \
+	  -Mdir $(BUILD)/verilator -f dv/tb/files.f dv/model/kme_model.c -CFLAGS -O1 -j $(JOBS) \
+	  > $(BUILD)/verilator_build.log 2>&1 || (tail -40 $(BUILD)/verilator_build.log; exit 1)
+	$(BUILD)/verilator/Vtb_top +test=cif +gen=noise +verilator+seed+13 > $(BUILD)/verilator_run.log 2>&1 \
+	  || (tail -20 $(BUILD)/verilator_run.log; exit 1)
+	grep -q '^TEST PASSED' $(BUILD)/verilator_run.log && echo "Verilator build of the testbench: TEST PASSED"
 
 model-test:
 	bash dv/model/model_test.sh $(BUILD)/model
