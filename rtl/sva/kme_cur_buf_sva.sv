@@ -36,6 +36,11 @@ module kme_cur_buf_sva (
     input logic [               3:0] slot_busy
 );
 
+  // Properties that span a clock edge skip the first cycle after reset,
+  // because a reset as short as one cycle changes state under them.
+  bit past_rst_n = 1'b0;
+  always @(posedge clk) past_rst_n <= rst_n;
+
   localparam logic [3:0] FIFO_DEPTH = 4'd8;
   localparam logic [3:0] FIFO_HALF  = 4'd4;
   localparam int         SLOTS      = 4;
@@ -64,58 +69,58 @@ module kme_cur_buf_sva (
   // ---------------------------------------------------------------------------
   // Write FIFO
   // ---------------------------------------------------------------------------
-  a_fifo_bound: assert property (@(posedge clk) disable iff (!rst_n)
+  a_fifo_bound: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       fifo_level_reg <= FIFO_DEPTH)
     else $error("write FIFO over its depth");
 
-  a_fifo_overflow: assert property (@(posedge clk) disable iff (!rst_n)
+  a_fifo_overflow: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       push |-> fifo_level_reg < FIFO_DEPTH)
     else $error("write FIFO overflow");
 
-  a_fifo_underflow: assert property (@(posedge clk) disable iff (!rst_n)
+  a_fifo_underflow: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       write_go || pop |-> fifo_level_reg != 4'd0)
     else $error("write FIFO underflow");
 
-  a_queued_match: assert property (@(posedge clk) disable iff (!rst_n)
+  a_queued_match: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       slot_busy == queued_any)
     else $error("queued write flags %b, expected %b", slot_busy, queued_any);
 
-  a_write_fields: assert property (@(posedge clk) disable iff (!rst_n)
+  a_write_fields: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       wr_valid |-> wr_en != 2'b00 && !(wr_en[1] && wr_tcol == 2'd3))
     else $error("write entry with no word or an upper word past column 3");
 
   // ---------------------------------------------------------------------------
   // Reads
   // ---------------------------------------------------------------------------
-  a_read_queued: assert property (@(posedge clk) disable iff (!rst_n)
+  a_read_queued: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       read_go |-> queued[rd_slot] == 0)
     else $error("read of slot %0d with writes queued", rd_slot);
 
-  a_read_exclusive: assert property (@(posedge clk) disable iff (!rst_n)
+  a_read_exclusive: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       read_go |-> !write_go)
     else $error("read won a write cycle");
 
-  a_write_when_full: assert property (@(posedge clk) disable iff (!rst_n)
+  a_write_when_full: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       fifo_level_reg > FIFO_HALF |-> !rd_ready && write_go)
     else $error("no write in a cycle with the FIFO over half");
 
-  a_rs_after: assert property (@(posedge clk) disable iff (!rst_n)
+  a_rs_after: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       read_go |-> ##2 rs_valid && rs_tag == $past(rd_tag, 2))
     else $error("read response missing two cycles after the transfer");
 
-  a_rs_only: assert property (@(posedge clk) disable iff (!rst_n)
+  a_rs_only: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       rs_valid |-> $past(read_go, 2))
     else $error("read response without a transfer");
 
   // ---------------------------------------------------------------------------
   // Handshakes
   // ---------------------------------------------------------------------------
-  a_wr_hold: assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  a_wr_hold: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
       wr_valid && !wr_ready |=> wr_valid && $stable(wr_slot) && $stable(wr_row)
           && $stable(wr_tcol) && $stable(wr_en) && $stable(wr_data))
     else $error("write request dropped or changed before ready");
 
-  a_rd_hold: assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  a_rd_hold: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
       rd_valid && !rd_ready |=> rd_valid && $stable(rd_slot) && $stable(rd_trow)
           && $stable(rd_tcol) && $stable(rd_tag))
     else $error("read request dropped or changed before ready");
@@ -123,23 +128,23 @@ module kme_cur_buf_sva (
   // ---------------------------------------------------------------------------
   // Slot ownership
   // ---------------------------------------------------------------------------
-  a_fill_empty: assert property (@(posedge clk) disable iff (!rst_n)
+  a_fill_empty: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       fill_done |-> !slot_full[fill_slot])
     else $error("fill_done for full slot %0d", fill_slot);
 
-  a_release_full: assert property (@(posedge clk) disable iff (!rst_n)
+  a_release_full: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       release_valid |-> slot_full[release_slot])
     else $error("release of empty slot %0d", release_slot);
 
-  a_fill_rises: assert property (@(posedge clk) disable iff (!rst_n)
+  a_fill_rises: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       fill_done && !job_clear |=> slot_full[$past(fill_slot)])
     else $error("slot_full did not rise after fill_done");
 
-  a_release_falls: assert property (@(posedge clk) disable iff (!rst_n)
+  a_release_falls: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       release_valid |=> !slot_full[$past(release_slot)])
     else $error("slot_full did not fall after release");
 
-  a_clear_empties: assert property (@(posedge clk) disable iff (!rst_n)
+  a_clear_empties: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       job_clear |=> slot_full == 4'b0000)
     else $error("slot flags left set by job_clear");
 

@@ -70,6 +70,11 @@ module kme_fetch_sva (
     input logic                        release_valid
 );
 
+  // Properties that span a clock edge skip the first cycle after reset,
+  // because a reset as short as one cycle changes state under them.
+  bit past_rst_n = 1'b0;
+  always @(posedge clk) past_rst_n <= rst_n;
+
   // ---------------------------------------------------------------------------
   // Checker state
   // ---------------------------------------------------------------------------
@@ -108,7 +113,7 @@ module kme_fetch_sva (
   // Read address channel
   // ---------------------------------------------------------------------------
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
       m_axi_arid
   ) && $stable(
@@ -118,46 +123,46 @@ module kme_fetch_sva (
   ));
 
   a_ar_fixed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       m_axi_arvalid |-> m_axi_arsize == `KME_AXI_SIZE_32B && m_axi_arburst == `KME_AXI_BURST_INCR &&
       m_axi_arcache == `KME_AXI_CACHE && m_axi_arprot == `KME_AXI_PROT && !m_axi_arlock &&
       m_axi_arqos == 4'd0);
 
   a_ar_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_araddr[4:0] == 5'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) m_axi_arvalid |-> m_axi_araddr[4:0] == 5'd0);
 
   a_ar_4k :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> ar_end <= 13'd4096);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) m_axi_arvalid |-> ar_end <= 13'd4096);
 
   a_ar_len :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       m_axi_arvalid && !prm_ten_bit |-> m_axi_arlen <= 8'd1);
 
   a_ar_id_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       m_axi_arvalid && m_axi_arready |-> !id_busy[m_axi_arid]);
 
   a_r_id_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       m_axi_rvalid && m_axi_rready |-> id_busy[m_axi_rid]);
 
   a_rd_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       reads_allocated <= prm_rd_limit || reads_allocated == '0);
 
   // The free ID list holds 32 minus the reads allocated, so these bounds keep
   // it from overflowing or running dry
   a_ids_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) reads_allocated <= `KME_AXI_MAX_RD);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) reads_allocated <= `KME_AXI_MAX_RD);
 
   a_release_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> reads_allocated != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) release_valid |-> reads_allocated != '0);
 
   // ---------------------------------------------------------------------------
   // Write entries
   // ---------------------------------------------------------------------------
   a_win0_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       win0_wr_valid && !win0_wr_ready |=> win0_wr_valid && $stable(
       win0_wr_row
   ) && $stable(
@@ -171,7 +176,7 @@ module kme_fetch_sva (
   ));
 
   a_win1_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       win1_wr_valid && !win1_wr_ready |=> win1_wr_valid && $stable(
       win1_wr_row
   ) && $stable(
@@ -185,7 +190,7 @@ module kme_fetch_sva (
   ));
 
   a_cb_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       cb_wr_valid && !cb_wr_ready |=> cb_wr_valid && $stable(
       cb_wr_slot
   ) && $stable(
@@ -199,19 +204,19 @@ module kme_fetch_sva (
   ));
 
   a_win0_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       win0_wr_valid |-> win0_wr_count != '0 && !win0_wr_word[0] && win0_wr_en != 2'b00);
 
   a_win1_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       win1_wr_valid |-> win1_wr_count != '0 && !win1_wr_word[0] && win1_wr_en != 2'b00);
 
   a_cb_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       cb_wr_valid |-> cb_wr_en[0] && !cb_wr_tcol[0] && !cb_slot_full[cb_wr_slot]);
 
   a_one_dest :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) $onehot0(
       {win0_wr_valid, win1_wr_valid, cb_wr_valid}
   ));
 
@@ -219,42 +224,42 @@ module kme_fetch_sva (
   // Guard and slots
   // ---------------------------------------------------------------------------
   a_win0_claim_span :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       win0_gd_claim |-> win0_gd_hi >= win0_gd_lo && win0_gd_hi - win0_gd_lo <= 9'd12);
 
   a_win1_claim_span :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       win1_gd_claim |-> win1_gd_hi >= win1_gd_lo && win1_gd_hi - win1_gd_lo <= 9'd12);
 
   a_win0_restart_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       win0_gd_restart |-> !win0_gd_claim && !win0_gd_land);
 
   a_win1_restart_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       win1_gd_restart |-> !win1_gd_claim && !win1_gd_land);
 
   a_fill_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       cb_fill_done |-> !cb_slot_full[cb_fill_slot]);
 
   // ---------------------------------------------------------------------------
   // Stop and errors
   // ---------------------------------------------------------------------------
   a_err_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> !err_seen);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) err_valid |-> !err_seen);
 
   a_stop_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       job_stop || err_seen |-> !win0_gd_land && !win1_gd_land && !cb_fill_done &&
       !win0_gd_claim && !win1_gd_claim && !win0_gd_restart && !win1_gd_restart);
 
   a_stop_no_ar :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       (job_stop || err_seen) && (!m_axi_arvalid || m_axi_arready) |=> !m_axi_arvalid);
 
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       idle |-> !m_axi_arvalid && !win0_wr_valid && !win1_wr_valid && !cb_wr_valid &&
       id_busy == '0);
 

@@ -33,6 +33,11 @@ module kme_job_ctrl_sva (
     input wire [               1:0] flush_left_reg
 );
 
+  // Properties that span a clock edge skip the first cycle after reset,
+  // because a reset as short as one cycle changes state under them.
+  bit past_rst_n = 1'b0;
+  always @(posedge clk) past_rst_n <= rst_n;
+
   // ---------------------------------------------------------------------------
   // Trailer in flight
   // ---------------------------------------------------------------------------
@@ -52,44 +57,44 @@ module kme_job_ctrl_sva (
   // Queue
   // ---------------------------------------------------------------------------
   a_level_max :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_level <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) queue_level <= 2'd2);
 
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> queue_level != 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) job_push |-> queue_level != 2'd2);
 
   a_flush_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_left_reg <= queue_level);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) flush_left_reg <= queue_level);
 
   // ---------------------------------------------------------------------------
   // Running job
   // ---------------------------------------------------------------------------
   a_clear_from_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) job_clear |-> $past(!sts_busy) && sts_busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) job_clear |-> $past(!sts_busy) && sts_busy);
 
   a_clear_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) job_clear |=> !job_clear);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) job_clear |=> !job_clear);
 
   a_active_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !job_clear |-> $stable(job_active));
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) $past(rst_n) && !job_clear |-> $stable(job_active));
 
   a_stop_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) $rose(
       job_stop
   ) |-> $past(
       abort_req || fetch_err_valid
   ));
 
   a_stop_fall :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(job_stop) |-> job_clear);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) $fell(job_stop) |-> job_clear);
 
   a_draining_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) sts_draining |-> sts_busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) sts_draining |-> sts_busy);
 
   // ---------------------------------------------------------------------------
   // CTU descriptors
   // ---------------------------------------------------------------------------
   a_ctu_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       search_ctu_valid && !search_ctu_ready && !job_stop && !job_clear |=>
       search_ctu_valid && $stable(
       search_ctu_col
@@ -104,7 +109,7 @@ module kme_job_ctrl_sva (
   ));
 
   a_ctu_flags :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       search_ctu_valid |-> search_ctu_row_first == (search_ctu_col == '0) &&
       (!search_ctu_last || search_ctu_row_last));
 
@@ -112,7 +117,7 @@ module kme_job_ctrl_sva (
   // Trailers
   // ---------------------------------------------------------------------------
   a_trl_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       trl_valid && !trl_ready |=> trl_valid && $stable(
       trl_tag
   ) && $stable(
@@ -120,17 +125,17 @@ module kme_job_ctrl_sva (
   ));
 
   a_trl_one :
-  assert property (@(posedge clk) disable iff (!rst_n) trl_valid |-> !trl_outstanding);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) trl_valid |-> !trl_outstanding);
 
   a_trl_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) trl_valid |-> sts_busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) trl_valid |-> sts_busy);
 
   a_sent_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       trl_sent |-> trl_outstanding || (trl_valid && trl_ready));
 
   a_end_with_done :
-  assert property (@(posedge clk) disable iff (!rst_n) (ev_done || ev_error) |-> ev_job_end);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) (ev_done || ev_error) |-> ev_job_end);
 
 endmodule
 

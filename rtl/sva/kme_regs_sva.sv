@@ -31,6 +31,11 @@ module kme_regs_sva (
     input wire [      `KME_IRQ_W-1:0] irq_enable_reg
 );
 
+  // Properties that span a clock edge skip the first cycle after reset,
+  // because a reset as short as one cycle changes state under them.
+  bit past_rst_n = 1'b0;
+  always @(posedge clk) past_rst_n <= rst_n;
+
   // ---------------------------------------------------------------------------
   // Transfer counts
   // ---------------------------------------------------------------------------
@@ -67,13 +72,13 @@ module kme_regs_sva (
   // Manager side stability
   // ---------------------------------------------------------------------------
   a_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
       s_axil_awaddr
   ));
 
   a_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       s_axil_wvalid && !s_axil_wready |=>
       s_axil_wvalid && $stable(
       s_axil_wdata
@@ -82,7 +87,7 @@ module kme_regs_sva (
   ));
 
   a_ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
       s_axil_araddr
   ));
@@ -91,13 +96,13 @@ module kme_regs_sva (
   // Responses
   // ---------------------------------------------------------------------------
   a_b_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ));
 
   a_r_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       s_axil_rvalid && !s_axil_rready |=>
       s_axil_rvalid && $stable(
       s_axil_rdata
@@ -106,41 +111,41 @@ module kme_regs_sva (
   ));
 
   a_b_okay :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       s_axil_bvalid |-> s_axil_bresp == `KME_RESP_OKAY);
 
   a_r_okay :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       s_axil_rvalid |-> s_axil_rresp == `KME_RESP_OKAY);
 
   a_b_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       s_axil_bvalid |-> aw_count != b_count && w_count != b_count);
 
   a_r_after_ar :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> ar_count != r_count);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) s_axil_rvalid |-> ar_count != r_count);
 
   a_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       (aw_count - b_count) <= 8'd1 && (w_count - b_count) <= 8'd1);
 
   a_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n) (ar_count - r_count) <= 8'd1);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) (ar_count - r_count) <= 8'd1);
 
   // ---------------------------------------------------------------------------
   // Queue and interrupt
   // ---------------------------------------------------------------------------
   a_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> $past(queue_level) != 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) job_push |-> $past(queue_level) != 2'd2);
 
   a_push_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) job_push |=> !job_push);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) job_push |=> !job_push);
 
   a_abort_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) abort_req |=> !abort_req);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) abort_req |=> !abort_req);
 
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_reg & irq_enable_reg));
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) irq == |(irq_status_reg & irq_enable_reg));
 
 endmodule
 

@@ -25,6 +25,11 @@ module kme_results_sva (
     input wire                        idle
 );
 
+  // Properties that span a clock edge skip the first cycle after reset,
+  // because a reset as short as one cycle changes state under them.
+  bit past_rst_n = 1'b0;
+  always @(posedge clk) past_rst_n <= rst_n;
+
   localparam INDEX_W = `KME_REC_IDX_W;
   localparam HALF_DEPTH = 1 << INDEX_W;
   localparam ENTRY_N = 2 * HALF_DEPTH;
@@ -113,7 +118,7 @@ module kme_results_sva (
   else $error("tvalid while in reset");
 
   a_stream_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
       m_axis_tdata
   ) && $stable(
@@ -122,44 +127,44 @@ module kme_results_sva (
   else $error("stream beat changed before it was taken");
 
   a_beat_type :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       m_axis_tvalid |-> m_axis_tdata[`KME_B_TYPE] == `KME_TYPE_RECORD ||
                         m_axis_tdata[`KME_B_TYPE] == `KME_TYPE_TRAILER)
   else $error("beat of unknown type");
 
   a_tlast_trailer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       m_axis_tvalid |-> m_axis_tlast == (m_axis_tdata[`KME_B_TYPE] == `KME_TYPE_TRAILER))
   else $error("tlast not exactly on trailers");
 
   a_trailer_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       m_axis_tvalid && m_axis_tlast |->
       m_axis_tdata[`KME_B_COUNT] ==
       ((m_axis_tdata[`KME_B_STATUS] == `KME_ST_FLUSHED) ? {COUNT_W{1'b0}} : records_reg))
   else $error("trailer count differs from the records sent");
 
   a_record_in_held_half :
-  assert property (@(posedge clk) disable iff (!rst_n) record_taken |-> held_reg[send_half_reg])
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) record_taken |-> held_reg[send_half_reg])
   else $error("record sent while no half is held");
 
   // ---------------------------------------------------------------------------
   // Trailers
   // ---------------------------------------------------------------------------
   a_trailer_commanded :
-  assert property (@(posedge clk) disable iff (!rst_n) trailer_taken |-> pending_reg == 2'd1)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) trailer_taken |-> pending_reg == 2'd1)
   else $error("trailer without a command");
 
   a_one_trailer :
-  assert property (@(posedge clk) disable iff (!rst_n) pending_reg <= 2'd1)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) pending_reg <= 2'd1)
   else $error("command accepted while a trailer is pending");
 
   a_trl_sent :
-  assert property (@(posedge clk) disable iff (!rst_n) trl_sent == trailer_taken)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) trl_sent == trailer_taken)
   else $error("trl_sent differs from trailer acceptance");
 
   a_trl_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       trl_valid && !trl_ready |=> trl_valid && $stable(
       trl_tag
   ) && $stable(
@@ -171,38 +176,38 @@ module kme_results_sva (
   // Allocation and completion
   // ---------------------------------------------------------------------------
   a_ctu_free_half :
-  assert property (@(posedge clk) disable iff (!rst_n) ctu_fire |-> !held_reg[alloc_half_reg])
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) ctu_fire |-> !held_reg[alloc_half_reg])
   else $error("CTU allocated while its half is held");
 
   a_ctu_nrec :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       ctu_fire |-> ctu_nrec != 0 && ctu_nrec <= HALF_DEPTH)
   else $error("CTU record count outside 1..128");
 
   a_ctu_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) ctu_waits |=> ctu_valid && $stable(ctu_nrec))
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) rst_n && ctu_waits |=> ctu_valid && $stable(ctu_nrec))
   else $error("CTU request changed before it was accepted");
 
   a_done_held_half :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> held_reg[done_half])
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) done_valid |-> held_reg[done_half])
   else $error("done write to a half that is not allocated");
 
   a_done_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       done_valid |-> {1'b0, done_index} < nrec_reg[done_half])
   else $error("done write past the CTU's record count");
 
   a_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> !written_reg[done_addr])
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) done_valid |-> !written_reg[done_addr])
   else $error("done write to an entry already written");
 
   // A write in the cycle of a trailer command could fall behind the drop.
   a_no_done_with_trailer :
-  assert property (@(posedge clk) disable iff (!rst_n) trl_valid |-> !done_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) trl_valid |-> !done_valid)
   else $error("done write while a trailer command waits");
 
   a_clear_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) job_clear |-> idle)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) job_clear |-> idle)
   else $error("job_clear while the results unit is busy");
 
 endmodule

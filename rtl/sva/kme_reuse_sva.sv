@@ -11,16 +11,21 @@ module kme_reuse_sva (
     input wire signed [2:0] shift_dy
 );
 
+  // Properties that span a clock edge skip the first cycle after reset,
+  // because a reset as short as one cycle changes state under them.
+  bit past_rst_n = 1'b0;
+  always @(posedge clk) past_rst_n <= rst_n;
+
   // ---------------------------------------------------------------------------
   // Shift range
   // ---------------------------------------------------------------------------
   a_shift_dx_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       shift_valid |-> shift_dx >= -3'sd2 && shift_dx <= 3'sd2)
   else $error("shift_dx outside -2..2");
 
   a_shift_dy_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       shift_valid |-> shift_dy >= -3'sd2 && shift_dy <= 3'sd2)
   else $error("shift_dy outside -2..2");
 

@@ -18,6 +18,11 @@ module kme_sad_array_sva (
     input wire [             4:0] last_pipe_reg
 );
 
+  // Properties that span a clock edge skip the first cycle after reset,
+  // because a reset as short as one cycle changes state under them.
+  bit past_rst_n = 1'b0;
+  always @(posedge clk) past_rst_n <= rst_n;
+
   localparam LAT = `KME_SAD_LAT;
 
   // ---------------------------------------------------------------------------
@@ -37,32 +42,32 @@ module kme_sad_array_sva (
   // Framing
   // ---------------------------------------------------------------------------
   a_continue_needs_open :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_first |-> open_reg)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) in_valid && !in_first |-> open_reg)
   else $error("tile without in_first outside a candidate");
 
   a_first_needs_closed :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_first |-> !open_reg)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) in_valid && in_first |-> !open_reg)
   else $error("in_first while the previous candidate is open");
 
   a_quad_single_tile :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_quad_en |-> in_first && in_last)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) in_valid && in_quad_en |-> in_first && in_last)
   else $error("quadrant mode on a multi-tile candidate");
 
   // ---------------------------------------------------------------------------
   // Latency and tag
   // ---------------------------------------------------------------------------
   a_last_to_out :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_last |-> ##LAT out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) in_valid && in_last |-> ##LAT out_valid)
   else $error("out_valid missing after in_last");
 
   a_out_from_last :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) out_valid |-> $past(
       in_valid && in_last, LAT
   ))
   else $error("out_valid without in_last");
 
   a_tag_travels :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       in_valid && in_last |-> ##LAT out_tag == $past(
       in_tag, LAT
   ))

@@ -24,37 +24,42 @@ module kme_search_ctu_sva (
     input logic                    done
 );
 
+  // Properties that span a clock edge skip the first cycle after reset,
+  // because a reset as short as one cycle changes state under them.
+  bit past_rst_n = 1'b0;
+  always @(posedge clk) past_rst_n <= rst_n;
+
   a_two_in_search :
-  assert property (@(posedge clk) disable iff (!rst_n) count_reg <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) count_reg <= 2'd2);
 
   a_take_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
     ctu_valid && ctu_ready |-> count_reg != 2'd2 && !job_stop);
 
   a_res_ctu_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
     res_ctu_valid && !res_ctu_ready |=> res_ctu_valid && $stable(
       res_ctu_nrec
   ));
 
   a_res_ctu_records :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
     res_ctu_valid |-> res_ctu_nrec != '0 && res_ctu_nrec <= 32);
 
   a_dispatch_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) dsp_take |-> dsp_valid && send_ready && !job_stop);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) dsp_take |-> dsp_valid && send_ready && !job_stop);
 
   a_finish_held_ctu :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear) fin_valid |-> count_reg != 2'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear) fin_valid |-> count_reg != 2'd0);
 
   a_release_or_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) !(head_done && head_drop));
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) !(head_done && head_drop));
 
   a_release_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear) head_done |=> cb_release_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear) head_done |=> cb_release_valid);
 
   a_no_release_after_done :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear) done |-> !head_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear) done |-> !head_done);
 
 endmodule
 

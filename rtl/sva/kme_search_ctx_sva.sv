@@ -27,6 +27,11 @@ module kme_search_ctx_sva (
     input logic       fin_grant
 );
 
+  // Properties that span a clock edge skip the first cycle after reset,
+  // because a reset as short as one cycle changes state under them.
+  bit past_rst_n = 1'b0;
+  always @(posedge clk) past_rst_n <= rst_n;
+
   localparam logic [2:0] ST_IDLE = 3'd0;
   localparam logic [2:0] ST_CUR = 3'd1;
   localparam logic [2:0] ST_ROUND = 3'd2;
@@ -36,50 +41,50 @@ module kme_search_ctx_sva (
   // Requests only when offered
   // ---------------------------------------------------------------------------
   a_dispatch_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) dsp_valid |-> st_reg == ST_IDLE);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) dsp_valid |-> st_reg == ST_IDLE);
 
   a_cb_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) cbq_grant |-> cbq_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) cbq_grant |-> cbq_valid);
 
   a_tile_in_cur :
-  assert property (@(posedge clk) disable iff (!rst_n) cur_arrive |-> st_reg == ST_CUR);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) cur_arrive |-> st_reg == ST_CUR);
 
   a_point_grant_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) pt_grant |-> p_valid_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) pt_grant |-> p_valid_reg);
 
   a_load_grant_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) ld_grant |-> ld_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) ld_grant |-> ld_valid);
 
   a_finish_grant_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) fin_grant |-> fin_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) fin_grant |-> fin_valid);
 
   // ---------------------------------------------------------------------------
   // No issue while the current tile or the neighborhood loads
   // ---------------------------------------------------------------------------
   a_point_in_round :
-  assert property (@(posedge clk) disable iff (!rst_n) p_valid_reg |-> st_reg == ST_ROUND && !loading);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) p_valid_reg |-> st_reg == ST_ROUND && !loading);
 
   a_shift_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
     sh_valid_reg |-> out_reg == 4'd0 && !p_valid_reg && ld_out_reg == 3'd0);
 
   // ---------------------------------------------------------------------------
   // Counters
   // ---------------------------------------------------------------------------
   a_points_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) out_reg <= 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) out_reg <= 4'd8);
 
   a_result_expected :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear) sr_valid |-> out_reg != 4'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear) sr_valid |-> out_reg != 4'd0);
 
   a_loads_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) ld_out_reg <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) ld_out_reg <= 3'd4);
 
   a_tile_expected :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear) ld_ret |-> ld_out_reg != 3'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear) ld_ret |-> ld_out_reg != 3'd0);
 
   a_decide_with_best :
-  assert property (@(posedge clk) disable iff (!rst_n) st_reg == ST_DECIDE |-> best_valid_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) st_reg == ST_DECIDE |-> best_valid_reg);
 
 endmodule
 

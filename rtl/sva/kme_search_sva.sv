@@ -61,6 +61,11 @@ module kme_search_sva (
     input logic [   `KME_TAG_W-1:0] sad_out_tag
 );
 
+  // Properties that span a clock edge skip the first cycle after reset,
+  // because a reset as short as one cycle changes state under them.
+  bit past_rst_n = 1'b0;
+  always @(posedge clk) past_rst_n <= rst_n;
+
   localparam int N = `KME_CTX_N;
   localparam int CB_LAT = `KME_CB_RD_LAT;
   localparam int WIN_LAT = `KME_WIN_RD_LAT;
@@ -70,55 +75,55 @@ module kme_search_sva (
   // Handshakes
   // ---------------------------------------------------------------------------
   a_cb_rd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
     cb_rd_valid && !cb_rd_ready |=> cb_rd_valid && $stable(
       {cb_rd_slot, cb_rd_trow, cb_rd_tcol, cb_rd_tag}
   ));
 
   a_win0_rd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
     win0_rd_valid && !win0_rd_ready |=> win0_rd_valid && $stable(
       {win0_rd_x, win0_rd_y, win0_rd_use, win0_rd_tag}
   ));
 
   a_win1_rd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
     win1_rd_valid && !win1_rd_ready |=> win1_rd_valid && $stable(
       {win1_rd_x, win1_rd_y, win1_rd_use, win1_rd_tag}
   ));
 
   a_res_ctu_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
-    res_ctu_valid && !res_ctu_ready |=> res_ctu_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
+    rst_n && res_ctu_valid && !res_ctu_ready |=> res_ctu_valid && $stable(
       res_ctu_nrec
   ));
 
   a_win0_upper_unaligned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
     win0_rd_valid && win0_rd_use[1] |-> win0_rd_x[3:0] != 4'd0);
 
   a_win1_upper_unaligned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
     win1_rd_valid && win1_rd_use[1] |-> win1_rd_x[3:0] != 4'd0);
 
   // ---------------------------------------------------------------------------
   // Response timing of the neighbours
   // ---------------------------------------------------------------------------
   a_cb_return :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
     cb_rd_valid && cb_rd_ready |-> ##CB_LAT cb_rs_valid && cb_rs_tag == $past(
       cb_rd_tag, CB_LAT
   ));
 
   a_win0_return :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
     win0_rd_valid && win0_rd_ready |-> ##WIN_LAT win0_rs_valid &&
                                        win0_rs_tag == $past(
       win0_rd_tag, WIN_LAT
   ));
 
   a_win1_return :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
     win1_rd_valid && win1_rd_ready |-> ##WIN_LAT win1_rs_valid &&
                                        win1_rs_tag == $past(
       win1_rd_tag, WIN_LAT
@@ -135,12 +140,12 @@ module kme_search_sva (
   wire [ `KME_CTX_W-1:0] w1_ctx   = win1_rd_tag[`KME_CTX_W-1:0];
 
   a_win0_resident :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
     win0_rd_valid |-> (!win0_rd_use[0] || w0_lower < win0_gd_mid) && (!win0_rd_use[1] || w0_upper < win0_gd_mid) &&
                       (win0_gd_band == fin_block_y[w0_ctx*12+6+:6]) && !ctx_ref[w0_ctx]);
 
   a_win1_resident :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
     win1_rd_valid |-> (!win1_rd_use[0] || w1_lower < win1_gd_mid) && (!win1_rd_use[1] || w1_upper < win1_gd_mid) &&
                       (win1_gd_band == fin_block_y[w1_ctx*12+6+:6]) && ctx_ref[w1_ctx]);
 
@@ -148,11 +153,11 @@ module kme_search_sva (
   // Issue and loop latency
   // ---------------------------------------------------------------------------
   a_issue_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pt_grant));
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) $onehot0(pt_grant));
 
   // A grant in the cycle that reset is sampled never reaches the array
   a_operands_two_cycles :
-  assert property (@(posedge clk) disable iff (!rst_n) sad_in_valid == ($past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) sad_in_valid == ($past(
       pt_grant != '0 && rst_n, 2
   ) && $past(
       rst_n, 1
@@ -160,22 +165,22 @@ module kme_search_sva (
 
   for (genvar c = 0; c < N; c++) begin : g_loop
     a_result_returns :
-    assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+    assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
       pt_grant[c] |-> ##ISSUE_TO_RESULT sad_out_valid && sad_out_tag[`KME_CTX_W-1:0] == c);
 
     a_window_operand :
-    assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+    assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
       pt_grant[c] && pt_win[c] |-> ##WIN_LAT (ctx_ref[c] ? win1_rs_valid : win0_rs_valid));
 
     a_finish_held :
-    assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+    assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
       fin_valid[c] && !fin_grant[c] |=> fin_valid[c]);
 
     a_dispatch_free :
-    assert property (@(posedge clk) disable iff (!rst_n) ctx_dispatch[c] |-> !ctx_busy[c]);
+    assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) ctx_dispatch[c] |-> !ctx_busy[c]);
 
     a_free_after_report :
-    assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+    assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
       ctx_busy[c] ##1 !ctx_busy[c] |-> $past(
         fin_grant[c]
     ));
@@ -195,27 +200,27 @@ module kme_search_sva (
   end
 
   a_report_dispatched :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
     res_done_valid |-> open_searches + (dsp_take ? 1 : 0) > 0);
 
   a_report_all :
-  assert property (@(posedge clk) disable iff (!rst_n) idle |-> open_searches == 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) idle |-> open_searches == 0);
 
   a_report_after_pick :
-  assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
     (fin_grant != '0) |=> res_done_valid);
 
   // ---------------------------------------------------------------------------
   // Job control
   // ---------------------------------------------------------------------------
   a_no_dispatch_on_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) job_stop |-> !dsp_take);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) job_stop |-> !dsp_take);
 
   a_clear_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) job_clear |-> idle);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) job_clear |-> idle);
 
   a_done_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) done && !job_clear |=> done);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) rst_n && done && !job_clear |=> done);
 
 endmodule
 

@@ -40,6 +40,11 @@ module kme_window_sva (
     input logic [                2:0] land_pending
 );
 
+  // Properties that span a clock edge skip the first cycle after reset,
+  // because a reset as short as one cycle changes state under them.
+  bit past_rst_n = 1'b0;
+  always @(posedge clk) past_rst_n <= rst_n;
+
   typedef logic [`KME_WORD_W-1:0] word_t;
 
   localparam logic [3:0] FIFO_DEPTH  = 4'd8;
@@ -83,34 +88,34 @@ module kme_window_sva (
   // ---------------------------------------------------------------------------
   // Guard invariants
   // ---------------------------------------------------------------------------
-  a_guard_order: assert property (@(posedge clk) disable iff (!rst_n)
+  a_guard_order: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       span(gd_lo, gd_mid) <= span(gd_lo, gd_hi))
     else $error("guard order lo <= mid <= hi broken: lo %0d mid %0d hi %0d", gd_lo, gd_mid, gd_hi);
 
-  a_guard_span: assert property (@(posedge clk) disable iff (!rst_n)
+  a_guard_span: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       span(gd_lo, gd_hi) <= RING_WORDS)
     else $error("guard span over 16 words: lo %0d hi %0d", gd_lo, gd_hi);
 
-  a_claim_room: assert property (@(posedge clk) disable iff (!rst_n)
+  a_claim_room: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       gd_claim && !gd_restart |-> span(gd_lo, gd_hi) <= CLAIM_ROOM)
     else $error("claim with hi - lo over 12");
 
-  a_release_range: assert property (@(posedge clk) disable iff (!rst_n)
+  a_release_range: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       gd_release && !gd_restart |-> span(gd_lo, gd_release_word) <= span(gd_lo, gd_mid))
     else $error("release word %0d outside [lo %0d, mid %0d]", gd_release_word, gd_lo, gd_mid);
 
-  a_restart_alone: assert property (@(posedge clk) disable iff (!rst_n)
+  a_restart_alone: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       gd_restart |-> !gd_claim && !gd_land && land_pending == 0)
     else $error("restart with a claim or land pending");
 
-  a_land_room: assert property (@(posedge clk) disable iff (!rst_n)
+  a_land_room: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       land_pending <= 3'd4)
     else $error("more than four lands pending");
 
   // ---------------------------------------------------------------------------
   // Hazard rule: reads in [lo, mid), writes in [mid, hi)
   // ---------------------------------------------------------------------------
-  a_read_low: assert property (@(posedge clk) disable iff (!rst_n)
+  a_read_low: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       read_go && rd_use[0] |-> word_in(read_word, gd_lo, gd_mid))
     else begin
       hazard_fires++;
@@ -118,7 +123,7 @@ module kme_window_sva (
       else $display("expected hazard: read of word %0d outside [%0d, %0d)", read_word, gd_lo, gd_mid);
     end
 
-  a_read_high: assert property (@(posedge clk) disable iff (!rst_n)
+  a_read_high: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       read_go && rd_use[1] |-> word_in(read_next, gd_lo, gd_mid))
     else begin
       hazard_fires++;
@@ -126,75 +131,75 @@ module kme_window_sva (
       else $display("expected hazard: read of word %0d outside [%0d, %0d)", read_next, gd_lo, gd_mid);
     end
 
-  a_read_use: assert property (@(posedge clk) disable iff (!rst_n)
+  a_read_use: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       rd_valid && rd_x[3:0] == 4'd0 |-> !rd_use[1])
     else $error("aligned read uses the next word");
 
-  a_accept_low: assert property (@(posedge clk) disable iff (!rst_n)
+  a_accept_low: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       push && wr_en[0] |-> word_in(wr_word, gd_mid, gd_hi))
     else $error("write of word %0d outside [%0d, %0d)", wr_word, gd_mid, gd_hi);
 
-  a_accept_high: assert property (@(posedge clk) disable iff (!rst_n)
+  a_accept_high: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       push && wr_en[1] |-> word_in(write_next, gd_mid, gd_hi))
     else $error("write of word %0d outside [%0d, %0d)", write_next, gd_mid, gd_hi);
 
-  a_ram_low: assert property (@(posedge clk) disable iff (!rst_n)
+  a_ram_low: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       write_go && head_en[0] |-> word_in(head_word, gd_mid, gd_hi))
     else $error("RAM write of word %0d outside [%0d, %0d)", head_word, gd_mid, gd_hi);
 
-  a_ram_high: assert property (@(posedge clk) disable iff (!rst_n)
+  a_ram_high: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       write_go && head_en[1] |-> word_in(head_next, gd_mid, gd_hi))
     else $error("RAM write of word %0d outside [%0d, %0d)", head_next, gd_mid, gd_hi);
 
-  a_write_fields: assert property (@(posedge clk) disable iff (!rst_n)
+  a_write_fields: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       wr_valid |-> !wr_word[0] && wr_count != 0 && wr_en != 2'b00)
     else $error("write entry with odd word, zero count or no word");
 
   // ---------------------------------------------------------------------------
   // Landing FIFO and arbitration
   // ---------------------------------------------------------------------------
-  a_fifo_bound: assert property (@(posedge clk) disable iff (!rst_n)
+  a_fifo_bound: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       fifo_level_reg <= FIFO_DEPTH)
     else $error("landing FIFO over its depth");
 
-  a_fifo_overflow: assert property (@(posedge clk) disable iff (!rst_n)
+  a_fifo_overflow: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       push |-> fifo_level_reg < FIFO_DEPTH)
     else $error("landing FIFO overflow");
 
-  a_fifo_underflow: assert property (@(posedge clk) disable iff (!rst_n)
+  a_fifo_underflow: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       write_go || pop |-> fifo_level_reg != 4'd0)
     else $error("landing FIFO underflow");
 
-  a_read_exclusive: assert property (@(posedge clk) disable iff (!rst_n)
+  a_read_exclusive: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       read_go |-> !write_go)
     else $error("read won a write cycle");
 
-  a_write_when_full: assert property (@(posedge clk) disable iff (!rst_n)
+  a_write_when_full: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       fifo_level_reg > FIFO_HALF |-> !rd_ready && write_go)
     else $error("no write in a cycle with the FIFO over half");
 
-  a_write_when_idle: assert property (@(posedge clk) disable iff (!rst_n)
+  a_write_when_idle: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       fifo_level_reg != 4'd0 && !rd_valid |-> write_go)
     else $error("write held back with no read");
 
   // ---------------------------------------------------------------------------
   // Handshakes and response timing
   // ---------------------------------------------------------------------------
-  a_wr_hold: assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  a_wr_hold: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
       wr_valid && !wr_ready |=> wr_valid && $stable(wr_row) && $stable(wr_count)
           && $stable(wr_word) && $stable(wr_en) && $stable(wr_data))
     else $error("write request dropped or changed before ready");
 
-  a_rd_hold: assert property (@(posedge clk) disable iff (!rst_n || job_clear)
+  a_rd_hold: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
       rd_valid && !rd_ready |=> rd_valid && $stable(rd_x) && $stable(rd_y)
           && $stable(rd_use) && $stable(rd_tag))
     else $error("read request dropped or changed before ready");
 
-  a_rs_after: assert property (@(posedge clk) disable iff (!rst_n)
+  a_rs_after: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       read_go |-> ##2 rs_valid && rs_tag == $past(rd_tag, 2))
     else $error("read response missing two cycles after the transfer");
 
-  a_rs_only: assert property (@(posedge clk) disable iff (!rst_n)
+  a_rs_only: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       rs_valid |-> $past(read_go, 2))
     else $error("read response without a transfer");
 
