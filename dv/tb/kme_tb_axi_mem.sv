@@ -127,6 +127,7 @@ interface kme_tb_axi_mem (
     store.bursts++;
 
     area = store.area_of(address);
+    store.source_bursts[store.areas[area].source]++;
     if (store.slverr_burst > 0 && !store.slverr_sent &&
         (store.slverr_source < 0 || store.areas[area].source == store.slverr_source)) begin
       store.slverr_count++;

@@ -324,12 +324,15 @@ package kme_tb_env_pkg;
     endtask
 
     // Beats accepted before reset still reach the scoreboard, so the jobs are
-    // dropped only at the end of reset.
+    // dropped only at the end of reset. IRQ_STATUS and LAST_JOB return to
+    // zero, and so do their expectations.
     task reset_dut(int cycles);
       tick();
       ctl.rst_n <= 0;
       tick(cycles);
       sb.drop_all();
+      sb.irq_expect  = 0;
+      sb.last_status = -1;
       written.delete();
       ctl.rst_n <= 1;
     endtask

@@ -231,6 +231,7 @@ package kme_tb_pkg;
 
     longint unsigned read_bytes    = 0;
     longint unsigned bursts        = 0;
+    longint unsigned source_bursts[8];
     int              in_flight     = 0;
     int              max_in_flight = 0;
     int              slverr_count  = 0;

@@ -622,6 +622,1037 @@ package kme_tb_tests_pkg;
     endtask
 
     // -------------------------------------------------------------------------
+    // Helpers of the edge, sweep and stress scenarios
+    // -------------------------------------------------------------------------
+    // Same pictures and parameters with a tag of its own, so the memory is
+    // filled once for a whole sweep
+    function kme_tb_job clone_job(kme_tb_job source, string name);
+      kme_tb_job job = new_job(name, source.width, source.height);
+      job.pitch = source.pitch;
+      job.rx    = source.rx;
+      job.ry    = source.ry;
+      job.cap   = source.cap;
+      job.limit = source.limit;
+      job.cost  = source.cost;
+      job.cur   = source.cur;
+      job.ref0  = source.ref0;
+      expect_job(job);
+      sb.loaded = job;
+      return job;
+    endfunction
+
+    // Rows of a clip frame, read as frames of a shorter picture of the same width
+    function void use_clip_rows(kme_tb_job job, string name, int clip_height, int frame_cur,
+                                int frame_ref);
+      int step = clip_height / job.height;
+      if (clip_height % job.height != 0)
+        fail($sformatf("clip height %0d is not a multiple of %0d", clip_height, job.height));
+      use_file(job, name, 0, 0);
+      job.cur.path   = $sformatf("%s/%s_%0dx%0d_8.raw", input_dir, name, job.width, clip_height);
+      job.cur.frame  = frame_cur * step;
+      job.ref0.path  = job.cur.path;
+      job.ref0.frame = frame_ref * step;
+    endfunction
+
+    function void shape_costs(kme_tb_job job, int shape);
+      for (int i = 0; i < 64; i++)
+        case (shape)
+          0:       job.cost[i] = 0;
+          1:       job.cost[i] = 'hFFFF;
+          2:       job.cost[i] = 1040 * i;
+          3:       job.cost[i] = 'hFFFF - 1040 * i;
+          4:       job.cost[i] = i == 0 ? 0 : 'hFFFF;
+          5:       job.cost[i] = i == 0 ? 'hFFFF : 0;
+          6:       job.cost[i] = i % 2 ? 'hFFFF : 0;
+          7:       job.cost[i] = 16 * i * i < 'hFFFF ? 16 * i * i : 'hFFFF;
+          default: job.cost[i] = 2 * i;
+        endcase
+    endfunction
+
+    function string shape_name(int shape);
+      case (shape)
+        0:       return "zero";
+        1:       return "all_ones";
+        2:       return "rising";
+        3:       return "falling";
+        4:       return "wall_past_zero";
+        5:       return "wall_at_zero";
+        6:       return "alternating";
+        7:       return "quadratic";
+        default: return "gentle";
+      endcase
+    endfunction
+
+    // Expected records with vector x equal to mvx and block x in [x_low, x_high]
+    function int count_mv_x(kme_tb_job job, int mvx, int x_low, int x_high);
+      int count = 0;
+      foreach (job.records[i]) begin
+        int bx = int'(job.records[i][`KME_B_BLOCK_X]);
+        if (int'($signed(job.records[i][`KME_B_MV_X])) == mvx && bx >= x_low && bx <= x_high)
+          count++;
+      end
+      return count;
+    endfunction
+
+    function int count_mv_y(kme_tb_job job, int mvy);
+      int count = 0;
+      foreach (job.records[i])
+        if (int'($signed(job.records[i][`KME_B_MV_Y])) == mvy) count++;
+      return count;
+    endfunction
+
+    function int count_mv(kme_tb_job job, int mvx, int mvy);
+      int count = 0;
+      foreach (job.records[i])
+        if (int'($signed(job.records[i][`KME_B_MV_X])) == mvx &&
+            int'($signed(job.records[i][`KME_B_MV_Y])) == mvy)
+          count++;
+      return count;
+    endfunction
+
+    // The noise generator steps its state by a fixed constant per sample, so
+    // a seed advanced by k steps gives the same noise k samples later. The
+    // reference then matches the current picture at vector (mvx, mvy), away
+    // from the picture edges.
+    function void use_shifted_noise(kme_tb_job job, int seed, int mvx, int mvy);
+      bit [31:0] step = 32'h9E37_79B9;
+      bit [31:0] skip = 32'(-mvy * job.width - mvx);
+      use_synth(job, KME_SYN_NOISE, seed, int'(32'(seed) + skip * step));
+    endfunction
+
+    task run_checked(kme_tb_job job, string what, int irq_extra = 0);
+      write_job(job, 0, 1);
+      submit(job);
+      check_end(what, irq_extra);
+    endtask
+
+    // No read is issued once an abort is accepted. An AR already offered may
+    // still complete, so the count is taken a few cycles after the abort.
+    task expect_no_reads(string what, int cycles);
+      longint unsigned bursts;
+      tick(24);
+      bursts = memory.bursts;
+      tick(cycles);
+      if (memory.bursts != bursts)
+        fail($sformatf("%s: %0d reads issued after the abort", what, memory.bursts - bursts));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Smallest pictures
+    // -------------------------------------------------------------------------
+    task test_tiny();
+      kme_tb_job jobs[$];
+      int        sizes[10][2] = '{'{64, 64}, '{64, 64}, '{64, 64}, '{64, 64}, '{64, 72},
+                                  '{72, 64}, '{72, 72}, '{64, 65}, '{80, 64}, '{64, 64}};
+
+      foreach (sizes[i]) begin
+        kme_tb_job job = new_job($sformatf("tiny_%0d_%0dx%0d", i, sizes[i][0], sizes[i][1]),
+                                 sizes[i][0], sizes[i][1]);
+        job.cap = 32;
+        case (i)
+          0: use_synth(job, KME_SYN_NOISE, 401, 402);
+          1: begin
+            use_synth(job, KME_SYN_GRADIENT, 0, 64);
+            shape_costs(job, 0);
+          end
+          2: begin
+            use_synth(job, KME_SYN_GRADIENT, 0, 2);
+            shape_costs(job, 3);
+          end
+          3: begin
+            use_synth(job, KME_SYN_NOISE, 403, 404);
+            shape_costs(job, 3);
+          end
+          4: use_synth(job, KME_SYN_NOISE, 405, 406);
+          5: begin
+            use_synth(job, KME_SYN_GRADIENT, 0, -2);
+            shape_costs(job, 3);
+          end
+          6: begin
+            use_synth(job, KME_SYN_NOISE, 407, 408);
+            shape_costs(job, 3);
+          end
+          7: begin
+            use_synth(job, KME_SYN_GRADIENT, 7, 1);
+            job.rx = 8;
+            job.ry = 8;
+          end
+          8: begin
+            use_synth(job, KME_SYN_NOISE, 409, 410);
+            job.rx  = 17;
+            job.ry  = 31;
+            job.cap = 3;
+          end
+          default: begin
+            use_synth(job, KME_SYN_NOISE, 411, 412);
+            job.limit = 1;
+            job.pitch = 65408;
+          end
+        endcase
+        prepare(job);
+        jobs.push_back(job);
+      end
+      foreach (jobs[i]) begin
+        while (sb.pending.size() >= 3) tick();
+        write_job(jobs[i], i % 3 == 0, 1);
+        submit(jobs[i]);
+      end
+      check_end("tiny pictures");
+    endtask
+
+    // One CTU column of many bands, and one band of many CTUs
+    task test_long();
+      kme_tb_job jobs[5];
+
+      jobs[0] = new_job("long_64x2304_noise", 64, 2304);
+      use_synth(jobs[0], KME_SYN_NOISE, 501, 502);
+      jobs[0].cap   = 32;
+      jobs[0].pitch = 65408;
+      jobs[1] = new_job("long_64x2304_falling", 64, 2304);
+      use_synth(jobs[1], KME_SYN_GRADIENT, 0, 2);
+      shape_costs(jobs[1], 3);
+      jobs[1].rx  = 8;
+      jobs[1].cap = 32;
+      jobs[2] = new_job("long_4096x64_noise", 4096, 64);
+      use_synth(jobs[2], KME_SYN_NOISE, 503, 504);
+      jobs[2].pitch = 65408;
+      jobs[3] = new_job("long_4096x64_right_edge", 4096, 64);
+      use_synth(jobs[3], KME_SYN_GRADIENT, 0, 64);
+      shape_costs(jobs[3], 8);
+      jobs[3].cap = 32;
+      jobs[4] = new_job("long_4096x72_rx8", 4096, 72);
+      use_synth(jobs[4], KME_SYN_GRADIENT, 0, 8);
+      jobs[4].rx    = 8;
+      jobs[4].ry    = 8;
+      jobs[4].pitch = 4224;
+
+      for (int i = 0; i < 4; i++) prepare(jobs[i]);
+      next_base = 64'hFF_FFC0_0000;
+      prepare(jobs[4]);
+      foreach (jobs[i]) begin
+        while (sb.pending.size() >= 3) tick();
+        write_job(jobs[i], 0, 1);
+        submit(jobs[i]);
+      end
+      check_end("long pictures");
+      if (count_mv_x(jobs[3], 64, 0, 4095) == 0 || count_mv_x(jobs[4], 8, 0, 4095) == 0)
+        fail("long: no vector on the window edge");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Vectors on the window edge in the first and last CTU of a row
+    // -------------------------------------------------------------------------
+    // A gradient reference shifted by the window range gives exact matches
+    // inside the picture. A falling cost table pulls every vector to the
+    // window edge, so the last CTU reads past the right edge and the first
+    // CTU past the left.
+    task test_edge_mv();
+      kme_tb_job jobs[$];
+      // width, height, rx, ry, cur seed, ref seed, cost shape
+      int        cases[19][7] = '{
+          '{  64, 64,  8,  8,    0,    8, 0}, '{  64, 64, 16,  8,    0,  -16, 0},
+          '{ 256, 64, 48,  8,    0,   48, 0}, '{ 256, 64, 48,  8,    0,  -48, 0},
+          '{1000, 64, 40, 16, -112, -152, 0}, '{1000, 64, 40, 16,  -56,  -16, 0},
+          '{ 264, 72, 64, 32, -120,  -56, 8}, '{ 264, 72, 64, 32, -120, -184, 8},
+          '{ 328, 64, 20,  8,    0,   23, 0}, '{ 328, 64, 20,  8,    0,  -23, 0},
+          '{  72, 72, 13,  9,    0,    2, 3}, '{  72, 72, 13,  9,    0,   -2, 3},
+          '{ 200, 64, 31, 16,    0,    2, 3}, '{ 200, 64, 31, 16,    0,   -2, 3},
+          '{1000, 64, 40, 16,    0,    2, 3}, '{  64, 64, 48,  8,    0,    2, 3},
+          '{  64, 64, 48,  8,    0,   -2, 3}, '{ 136, 72, 48,  8,    0,   -2, 3},
+          '{ 200, 72, 24, 32,    0,    2, 3}};
+      // width, height, rx, ry, vector x, vector y, cost shape
+      int        shifts[6][7] = '{
+          '{ 136, 72,  8,  8,   1,  1, 0}, '{ 136, 72,  8,  8,   8,  8, 3},
+          '{ 136, 72,  8,  8,  -8,  8, 3}, '{ 200, 72, 13,  9,  13, -9, 3},
+          '{ 200, 72, 13,  9, -13, -9, 3}, '{  72, 72,  8,  8,   2, -1, 0}};
+
+      foreach (cases[i]) begin
+        int        sign = cases[i][5] > cases[i][4] ? 1 : -1;
+        int        last = 64 * (ceil_div(cases[i][0], 64) - 1);
+        kme_tb_job job  = new_job($sformatf("edge_%0d_%0dx%0d_rx%0d_%s%s", i, cases[i][0],
+                                            cases[i][1], cases[i][2], sign > 0 ? "plus" : "minus",
+                                            cases[i][6] == 3 ? "_pulled" : ""),
+                                  cases[i][0], cases[i][1]);
+        use_synth(job, KME_SYN_GRADIENT, cases[i][4], cases[i][5]);
+        job.rx  = cases[i][2];
+        job.ry  = cases[i][3];
+        job.cap = 32;
+        shape_costs(job, cases[i][6]);
+        if (i % 4 == 1) job.pitch += 128;
+        prepare(job);
+        note($sformatf("%s: %0d and %0d expected vectors at x %0d in the first and last CTU",
+                       job.name, count_mv_x(job, sign * job.rx, 0, 63),
+                       count_mv_x(job, sign * job.rx, last, job.width - 1), sign * job.rx));
+        if (count_mv_x(job, sign * job.rx, 0, job.width - 1) == 0)
+          fail($sformatf("%s: the model puts no vector on the window edge", job.name));
+        jobs.push_back(job);
+      end
+
+      // Noise matched exactly at a vector on or inside the window edge
+      foreach (shifts[i]) begin
+        kme_tb_job job = new_job($sformatf("edge_noise_%0d_%0dx%0d_at_%0d_%0d", i, shifts[i][0],
+                                           shifts[i][1], shifts[i][4], shifts[i][5]),
+                                 shifts[i][0], shifts[i][1]);
+        use_shifted_noise(job, 1500 + i, shifts[i][4], shifts[i][5]);
+        job.rx  = shifts[i][2];
+        job.ry  = shifts[i][3];
+        job.cap = 32;
+        shape_costs(job, shifts[i][6]);
+        prepare(job);
+        if (count_mv(job, shifts[i][4], shifts[i][5]) == 0)
+          fail($sformatf("%s: the model finds the shift in no block", job.name));
+        jobs.push_back(job);
+      end
+
+      foreach (jobs[i]) begin
+        while (sb.pending.size() >= 3) tick();
+        write_job(jobs[i], 0, 1);
+        submit(jobs[i]);
+      end
+      check_end("window edge vectors");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Heights that are not a multiple of 64, with RY 32
+    // -------------------------------------------------------------------------
+    task test_short_band();
+      kme_tb_job jobs[$];
+      kme_tb_job job;
+
+      job = new_job("band_352x65_noise", 352, 65);
+      use_synth(job, KME_SYN_NOISE, 601, 602);
+      jobs.push_back(job);
+      job = new_job("band_352x65_pulled", 352, 65);
+      use_synth(job, KME_SYN_GRADIENT, 0, 2);
+      shape_costs(job, 3);
+      job.cap = 32;
+      jobs.push_back(job);
+      job = new_job("band_200x127_gradient", 200, 127);
+      use_synth(job, KME_SYN_GRADIENT, 3, 23);
+      job.cap = 32;
+      jobs.push_back(job);
+      job = new_job("band_200x127_pulled", 200, 127);
+      use_synth(job, KME_SYN_NOISE, 603, 604);
+      shape_costs(job, 3);
+      job.cap = 32;
+      jobs.push_back(job);
+      job = new_job("band_352x72_mandelbrot", 352, 72);
+      use_clip_rows(job, "mandelbrot", 288, 1, 0);
+      jobs.push_back(job);
+      job = new_job("band_352x96_testsrc2", 352, 96);
+      use_clip_rows(job, "testsrc2", 288, 2, 1);
+      job.pitch += 128;
+      jobs.push_back(job);
+      job = new_job("band_1280x80_noise", 1280, 80);
+      use_clip_rows(job, "noise", 720, 1, 0);
+      jobs.push_back(job);
+      job = new_job("band_64x65_pulled", 64, 65);
+      use_synth(job, KME_SYN_GRADIENT, 0, -2);
+      shape_costs(job, 3);
+      job.cap = 32;
+      jobs.push_back(job);
+      job = new_job("band_136x129_rising", 136, 129);
+      use_synth(job, KME_SYN_NOISE, 605, 606);
+      shape_costs(job, 7);
+      jobs.push_back(job);
+
+      foreach (jobs[i]) begin
+        jobs[i].rx = i % 2 ? 64 : 24;
+        jobs[i].ry = 32;
+        prepare(jobs[i]);
+      end
+      foreach (jobs[i]) begin
+        while (sb.pending.size() >= 3) tick();
+        write_job(jobs[i], 0, 1);
+        submit(jobs[i]);
+      end
+      check_end("short bands");
+      if (count_mv_y(jobs[1], 32) + count_mv_y(jobs[1], -32) == 0 ||
+          count_mv_y(jobs[3], 32) + count_mv_y(jobs[3], -32) == 0)
+        fail("short bands: no pulled vector reaches RY");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Cost tables at their extremes
+    // -------------------------------------------------------------------------
+    task test_cost_table();
+      kme_tb_job jobs[$];
+      int        caps[3] = '{1, 2, 32};
+
+      for (int shape = 0; shape < 8; shape++)
+        foreach (caps[c]) begin
+          kme_tb_job job = new_job($sformatf("cost_%s_cap%0d", shape_name(shape), caps[c]),
+                                   136, 72);
+          case ((shape + c) % 3)
+            0:       use_synth(job, KME_SYN_NOISE, 700 + shape, 710 + c);
+            1:       use_synth(job, KME_SYN_GRADIENT, 0, 9);
+            default: use_synth(job, KME_SYN_GRADIENT, 5, -20);
+          endcase
+          shape_costs(job, shape);
+          job.cap = caps[c];
+          job.rx  = shape == 3 || shape == 5 ? 64 : 24;
+          job.ry  = shape == 3 || shape == 5 ? 32 : 12;
+          prepare(job);
+          jobs.push_back(job);
+        end
+      foreach (jobs[i]) begin
+        while (sb.pending.size() >= 3) tick();
+        write_job(jobs[i], 0, 1);
+        submit(jobs[i]);
+      end
+      check_end("cost tables");
+      foreach (jobs[i])
+        if (jobs[i].cap == 1 && jobs[i].cap_flags != jobs[i].count)
+          fail($sformatf("%s: a search at cap 1 ended without the cap flag", jobs[i].name));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Job queue under random latency, limits, backpressure and overflow
+    // -------------------------------------------------------------------------
+    task test_storm();
+      int jobs      = 40;
+      int overflows = 0;
+      bit done      = 0;
+
+      void'($value$plusargs("jobs=%d", jobs));
+      fork
+        begin
+          for (int i = 0; i < jobs; i++) begin
+            kme_tb_job job;
+            int        limit  = $urandom_range(32, 1);
+            int        width  = 64 + 8 * $urandom_range(limit <= 2 ? 4 : 24);
+            int        height = 64 + $urandom_range(limit <= 2 ? 8 : 96);
+
+            job = new_job($sformatf("storm_%0d", i), width, height);
+            case ($urandom_range(3))
+              0: use_synth(job, KME_SYN_NOISE, $urandom_range(1000), $urandom_range(1000));
+              1: use_synth(job, KME_SYN_GRADIENT, $urandom_range(100), $urandom_range(100));
+              2: use_synth(job, KME_SYN_GRADIENT, 0, $urandom_range(40) - 20);
+              default: use_synth(job, KME_SYN_FLAT, $urandom_range(255), $urandom_range(255));
+            endcase
+            job.rx    = $urandom_range(64, 8);
+            job.ry    = $urandom_range(32, 8);
+            job.cap   = $urandom_range(32, 1);
+            job.limit = limit;
+            job.pitch += 128 * $urandom_range(3);
+            if ($urandom_range(2) == 0) shape_costs(job, $urandom_range(7));
+            else random_costs(job, $urandom_range(60));
+            prepare(job);
+
+            // Full queue held by a paused stream, then one submit too many. A
+            // trailer can still pass in the cycles before the pause acts, so
+            // the queue is checked again after it.
+            if (sb.pending.size() == 3 && $urandom_range(3) == 0) begin
+              sink.pause = 1;
+              tick(2);
+              if (sb.pending.size() == 3) begin
+                kme_tb_job extra = clone_job(job, $sformatf("storm_overflow_%0d", i));
+                int        value;
+                reg_read(`KME_REG_STATUS, value);
+                if (value[`KME_STS_QUEUE] != 2 || !value[`KME_STS_BUSY])
+                  fail($sformatf("storm: STATUS %h with three jobs accepted and the stream paused",
+                                 value));
+                write_job(extra, 0, 1);
+                submit(extra, 0);
+                tick(4);
+                reg_expect(`KME_REG_IRQ_STATUS, IRQ_OVERFLOW, "storm: submit with a full queue",
+                           IRQ_OVERFLOW);
+                reg_write(`KME_REG_IRQ_STATUS, IRQ_OVERFLOW);
+                overflows++;
+              end
+              sink.pause = 0;
+            end
+
+            // The queue frees a place some cycles after a trailer is accepted
+            if (sb.pending.size() >= 3) begin
+              while (sb.pending.size() >= 3) tick();
+              tick(8);
+            end
+            if ($urandom_range(3) == 0) tick($urandom_range(300));
+            write_job(job, $urandom_range(7) == 0, 1);
+            submit(job);
+            if ($urandom_range(5) == 0) begin
+              sink.pause = 1;
+              tick($urandom_range(3000));
+              sink.pause = 0;
+            end
+          end
+          check_end("storm");
+          done = 1;
+        end
+        begin
+          while (!done) begin
+            int span = $urandom_range(3000, 50);
+            sink.ready_pct     = $urandom_range(3) == 0 ? $urandom_range(10, 1) :
+                                                              $urandom_range(100, 10);
+            memory.rvalid_pct  = $urandom_range(100, 30);
+            memory.arready_pct = $urandom_range(100, 20);
+            for (int k = 0; k < span && !done; k++) tick();
+          end
+        end
+      join
+      note($sformatf("storm: %0d jobs, %0d overflow submits", jobs, overflows));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Abort after a sweep of delays, each followed by a clean job
+    // -------------------------------------------------------------------------
+    task test_abort_sweep();
+      kme_tb_job victim_base;
+      kme_tb_job clean_base;
+      int        delays[$];
+
+      delays = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 11, 13, 16, 20, 25, 32, 40, 50, 64, 80, 100, 128,
+                 160, 200, 256, 320, 400, 512, 640, 800, 1024, 1300, 1600, 2048, 2600, 2900,
+                 3100, 3300, 3500, 3700, 3900, 4096, 4300, 4600, 4900, 5200, 5500, 5800, 6100,
+                 6500, 8192, 10400, 13000, 16384};
+      victim_base = new_job("abort_sweep", 136, 72);
+      use_synth(victim_base, KME_SYN_NOISE, 801, 802);
+      victim_base.rx = 40;
+      victim_base.ry = 24;
+      clean_base = new_job("abort_sweep_clean", 72, 64);
+      use_synth(clean_base, KME_SYN_GRADIENT, 5, 17);
+      prepare(victim_base);
+      prepare(clean_base);
+
+      foreach (delays[i]) begin
+        int        pattern = i % 4;
+        kme_tb_job job     = clone_job(victim_base, $sformatf("abort_sweep_%0d", delays[i]));
+        kme_tb_job queued  = null;
+        kme_tb_job after   = null;
+        kme_tb_job clean;
+
+        job.allowed = ALLOW_ABORTED | ALLOW_DONE | (delays[i] == 0 ? ALLOW_FLUSHED : 0);
+        write_job(job, 0, 1);
+        submit(job);
+        if (pattern == 1) begin
+          queued = clone_job(clean_base, $sformatf("abort_sweep_queued_%0d", delays[i]));
+          queued.allowed = ALLOW_FLUSHED | ALLOW_ABORTED | ALLOW_DONE;
+          write_job(queued, 0, 1);
+          submit(queued);
+        end
+        tick(delays[i]);
+        abort(0);
+
+        // A job submitted after the abort runs, unless the abort was held
+        // behind a done trailer, then it flushes the job. A second abort
+        // may hit it in any state.
+        if (pattern >= 2) begin
+          after = clone_job(clean_base, $sformatf("abort_sweep_after_%0d", delays[i]));
+          after.allowed = ALLOW_DONE | ALLOW_FLUSHED | (pattern == 3 ? ALLOW_ABORTED : 0);
+          write_job(after, 0, 1);
+          submit(after);
+          if (pattern == 3) abort(0);
+        end
+        check_end($sformatf("abort after %0d cycles", delays[i]), IRQ_ABORTED);
+
+        if (queued != null && job.status == ST_ABORTED && queued.status != ST_FLUSHED)
+          fail($sformatf("abort after %0d cycles: the queued job ended %s", delays[i],
+                         status_name(queued.status)));
+        if (after != null && pattern == 2 && job.status == ST_ABORTED && after.status != ST_DONE)
+          fail($sformatf("abort after %0d cycles: the job submitted after the abort ended %s",
+                         delays[i], status_name(after.status)));
+        note($sformatf("abort after %0d cycles: %s with %0d of %0d records%s%s", delays[i],
+                       status_name(job.status), job.count, job.records.size(),
+                       queued == null ? "" : {", queued job ", status_name(queued.status)},
+                       after == null ? "" : {", later job ", status_name(after.status)}));
+
+        clean = clone_job(clean_base, $sformatf("abort_sweep_clean_%0d", delays[i]));
+        clean.limit = $urandom_range(32, 1);
+        run_checked(clean, $sformatf("clean job after the abort at %0d cycles", delays[i]));
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Abort while the stream is stalled
+    // -------------------------------------------------------------------------
+    task test_abort_stall();
+      kme_tb_job victim_base;
+      kme_tb_job clean_base;
+      int        points[8][2] = '{'{0, 3000}, '{0, 30000}, '{1, 0}, '{1, 5000},
+                                  '{7, 20000}, '{16, 60}, '{33, 12000}, '{100, 40000}};
+
+      victim_base = new_job("abort_stall", 200, 136);
+      use_synth(victim_base, KME_SYN_NOISE, 901, 902);
+      clean_base = new_job("abort_stall_clean", 136, 72);
+      use_synth(clean_base, KME_SYN_GRADIENT, 1, 30);
+      prepare(victim_base);
+      prepare(clean_base);
+
+      foreach (points[i]) begin
+        int        records = points[i][0];
+        int        stall   = points[i][1];
+        string     what    = $sformatf("abort after %0d records and a %0d-cycle stall", records,
+                                       stall);
+        kme_tb_job job     = clone_job(victim_base, $sformatf("abort_stall_%0d", i));
+        kme_tb_job after   = null;
+        kme_tb_job clean;
+        int        value;
+        int        held;
+
+        job.allowed = ALLOW_ABORTED;
+        if (records == 0) sink.pause = 1;
+        write_job(job, 0, 1);
+        submit(job);
+        wait_records(job, records);
+        sink.pause = 1;
+        tick(stall);
+        held = sink.tvalid === 1;
+        abort(0);
+        if (i % 2) begin
+          after = clone_job(clean_base, $sformatf("abort_stall_after_%0d", i));
+          write_job(after, 0, 1);
+          submit(after);
+        end
+
+        // The drain cannot end while the stream holds its beats, yet every
+        // read completes and no new read is issued
+        expect_no_reads(what, 2000);
+        for (int k = 0; k < 40000 && memory.in_flight != 0; k++) tick();
+        if (memory.in_flight != 0)
+          fail($sformatf("%s: %0d reads still in flight", what, memory.in_flight));
+        reg_read(`KME_REG_STATUS, value);
+        if (!value[`KME_STS_BUSY] || !value[`KME_STS_DRAINING] ||
+            value[`KME_STS_QUEUE] != (after != null))
+          fail($sformatf("%s: STATUS %h while the stream is paused", what, value));
+        reg_expect(`KME_REG_IRQ_STATUS, 0, {what, ": IRQ_STATUS before the trailer"});
+        sink.pause = 0;
+        check_end(what, IRQ_ABORTED);
+        note($sformatf("%s: beat held at the abort %0d, %0d of %0d records sent%s", what, held,
+                       job.count, job.records.size(),
+                       after == null ? "" : {", later job ", status_name(after.status)}));
+
+        clean = clone_job(clean_base, $sformatf("abort_stall_clean_%0d", i));
+        run_checked(clean, {"clean job after the ", what});
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // SLVERR on chosen bursts, each placed by a clean run of the same job
+    // -------------------------------------------------------------------------
+    task test_slverr_place();
+      string names[$];
+      int    sources[9] = '{-1, -1, -1, int'(`KME_SRC_CUR), int'(`KME_SRC_REF0),
+                            int'(`KME_SRC_CUR), -1, -1, -1};
+      int    places[9]  = '{1, 1, -1, -1, -1, 1, -1, 0, 20};
+      int    beats[9]   = '{0, 255, 255, 0, 0, 0, 0, 1, 0};
+      int    sizes[4][2] = '{'{136, 72}, '{200, 64}, '{64, 64}, '{72, 136}};
+
+      names = '{"first burst", "last beat of the first burst", "last burst",
+                "last current picture burst", "last reference burst",
+                "first current picture burst", "last burst with a queued job",
+                "middle burst, then on every beat", "20th burst with the stream paused"};
+
+      foreach (names[i]) begin
+        kme_tb_job       base;
+        kme_tb_job       failing;
+        kme_tb_job       queued = null;
+        longint unsigned start_count;
+        longint unsigned count;
+        longint          armed;
+        int              source = sources[i];
+
+        base = new_job($sformatf("slverr_place_%0d", i), sizes[i % 4][0], sizes[i % 4][1]);
+        if (i % 2) use_synth(base, KME_SYN_GRADIENT, i, 10 + i);
+        else use_synth(base, KME_SYN_NOISE, 1000 + i, 1010 + i);
+        base.limit = i == 4 ? 3 : 32;
+        prepare(base);
+        start_count = source < 0 ? memory.bursts : memory.source_bursts[source];
+        run_checked(base, {"clean run before the SLVERR on the ", names[i]});
+        count = (source < 0 ? memory.bursts : memory.source_bursts[source]) - start_count;
+
+        failing = clone_job(base, $sformatf("slverr_place_%0d_failing", i));
+        failing.allowed      = ALLOW_ERROR;
+        memory.slverr_burst  = places[i] < 0 ? int'(count) : places[i] == 0 ? int'(count) / 2 :
+                               places[i];
+        memory.slverr_source = source;
+        memory.slverr_beat   = beats[i];
+        memory.slverr_count  = 0;
+        memory.slverr_sent   = 0;
+        note($sformatf("SLVERR on burst %0d of %0d of source %0d, beat %0d", memory.slverr_burst,
+                       count, source, beats[i]));
+        write_job(failing, 0, 1);
+        armed = cycle();
+        if (i == 8) sink.pause = 1;
+        submit(failing);
+        if (i == 6) begin
+          queued = clone_job(base, "slverr_place_queued");
+          queued.allowed = ALLOW_FLUSHED;
+          write_job(queued, 0, 1);
+          submit(queued);
+        end
+
+        // Only the first error is captured, so every later beat fails as well
+        if (i == 7) begin
+          while (memory.slverr_cycle <= armed && failing.status < 0) tick();
+          memory.error_all = 1;
+        end
+
+        // The error drain holds while the stream is paused
+        if (i == 8) begin
+          int value;
+          for (int k = 0; k < 100000 && memory.slverr_cycle <= armed; k++) tick();
+          if (memory.slverr_cycle <= armed)
+            fail("SLVERR with the stream paused: the error beat never came");
+          expect_no_reads(names[i], 3000);
+          if (memory.in_flight != 0)
+            fail($sformatf("SLVERR with the stream paused: %0d reads still in flight",
+                           memory.in_flight));
+          reg_read(`KME_REG_STATUS, value);
+          if (!value[`KME_STS_BUSY] || !value[`KME_STS_DRAINING])
+            fail($sformatf("SLVERR with the stream paused: STATUS %h", value));
+          sink.pause = 0;
+        end
+        wait_jobs();
+        memory.error_all = 0;
+        if (!memory.slverr_sent)
+          fail($sformatf("SLVERR on the %s: the job made fewer reads than its clean run", names[i]));
+        memory.slverr_burst = 0;
+        check_end({"SLVERR on the ", names[i]});
+        reg_expect(`KME_REG_ERR_ADDR_LO, memory.slverr_addr[31:0], {names[i], ": ERR_ADDR_LO"});
+        reg_expect(`KME_REG_ERR_ADDR_HI, 32'(memory.slverr_addr[39:32]),
+                   {names[i], ": ERR_ADDR_HI"});
+        reg_expect(`KME_REG_ERR_INFO, (failing.tag & 'hFFFF) << 16 | 2 << 4 | memory.slverr_area,
+                   {names[i], ": ERR_INFO"});
+        note($sformatf("SLVERR on the %s at %h: %0d of %0d records sent", names[i],
+                       memory.slverr_addr, failing.count, failing.records.size()));
+      end
+
+      begin
+        kme_tb_job clean = new_job("slverr_place_clean", 136, 72);
+        use_synth(clean, KME_SYN_NOISE, 1100, 1101);
+        prepare(clean);
+        run_checked(clean, "clean job after the SLVERR placements");
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Reset at a sweep of points, each followed by a clean job
+    // -------------------------------------------------------------------------
+    task test_reset_sweep();
+      kme_tb_job victim_base;
+      kme_tb_job queued_base;
+      kme_tb_job clean_base;
+      int        delays[$];
+      int        reset_min = 1;
+      int        reset_max = 6;
+
+      void'($value$plusargs("reset_min=%d", reset_min));
+      void'($value$plusargs("reset_max=%d", reset_max));
+
+      delays = '{0, 1, 2, 3, 4, 6, 9, 13, 19, 28, 41, 60, 88, 130, 190, 280, 410, 600, 880,
+                 1300, 1900, 2800, 4100, 6000, 8800, 13000, 19000};
+      victim_base = new_job("reset_sweep", 136, 72);
+      use_synth(victim_base, KME_SYN_NOISE, 1201, 1202);
+      victim_base.rx = 40;
+      victim_base.ry = 24;
+      queued_base = new_job("reset_sweep_queued", 64, 64);
+      use_synth(queued_base, KME_SYN_GRADIENT, 3, 11);
+      clean_base = new_job("reset_sweep_clean", 72, 72);
+      use_synth(clean_base, KME_SYN_NOISE, 1203, 1204);
+      prepare(victim_base);
+      prepare(queued_base);
+      prepare(clean_base);
+
+      // Shortest reset with no job
+      note($sformatf("idle reset at cycle %0d for %0d cycles", cycle() + 1, reset_min));
+      reset_dut(reset_min);
+      check_reset_values("after an idle reset");
+
+      foreach (delays[i]) begin
+        kme_tb_job job    = clone_job(victim_base, $sformatf("reset_sweep_%0d", delays[i]));
+        int        length = reset_min + i % (reset_max - reset_min + 1);
+        kme_tb_job clean;
+        string     what   = $sformatf("reset %0d cycles into a job", delays[i]);
+
+        write_job(job, 0, 1);
+        submit(job);
+        if (i % 3 == 1) begin
+          kme_tb_job queued = clone_job(queued_base, $sformatf("reset_sweep_queued_%0d", i));
+          write_job(queued, 0, 1);
+          submit(queued);
+        end
+        if (i % 4 == 2) sink.pause = 1;
+        tick(delays[i]);
+        note($sformatf("%s: reset at cycle %0d for %0d cycles, %0d records received, %0d reads in flight",
+                       what, cycle() + 1, length, job.received, memory.in_flight));
+        reset_dut(length);
+        sink.pause = 0;
+        reg_expect(`KME_REG_STATUS, 0, {what, ": STATUS"});
+        reg_expect(`KME_REG_IRQ_STATUS, 0, {what, ": IRQ_STATUS"});
+        reg_expect(`KME_REG_LAST_JOB, 0, {what, ": LAST_JOB"});
+        reg_expect(`KME_REG_AXI_CFG, 32'h20, {what, ": AXI_CFG"});
+
+        clean = clone_job(clean_base, $sformatf("reset_sweep_clean_%0d", delays[i]));
+        clean.limit = $urandom_range(32, 1);
+        run_checked(clean, {"clean job after the ", what});
+      end
+
+      // Shortest reset once idle after traffic
+      note($sformatf("idle reset after traffic at cycle %0d for %0d cycles", cycle() + 1, reset_min));
+      reset_dut(reset_min);
+      check_reset_values("after an idle reset that follows traffic");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Submit swept across the frame start that frees a queue place
+    // -------------------------------------------------------------------------
+    // The running job's trailer is held on the stream and released at a
+    // swept offset from a submit. Before the frame start the submit
+    // overflows and after it it is accepted. Each outcome is read back from
+    // IRQ_STATUS and STATUS, and the job list follows it.
+    task test_queue_edge();
+      kme_tb_job base;
+      int        ready_pct = sink.ready_pct;
+      string     outcomes  = "";
+
+      base = new_job("queue_edge", 64, 64);
+      use_synth(base, KME_SYN_NOISE, 1301, 1302);
+      prepare(base);
+      sink.ready_pct = 100;
+
+      for (int delay = -8; delay <= 4; delay++) begin
+        kme_tb_job jobs[3];
+        kme_tb_job extra = clone_job(base, $sformatf("queue_edge_extra_%0d", delay));
+        int        value;
+        bit        accepted;
+
+        foreach (jobs[i]) begin
+          jobs[i] = clone_job(base, $sformatf("queue_edge_%0d_%0d", delay, i));
+          write_job(jobs[i], 0, 1);
+          submit(jobs[i]);
+        end
+        write_job(extra, 0, 1);
+
+        // Every record of the first job in, its trailer held
+        wait_records(jobs[0], jobs[0].records.size() - 1);
+        sink.pause = 1;
+        while (jobs[0].received < jobs[0].records.size()) begin
+          sink.pause = 0;
+          tick();
+          sink.pause = 1;
+          tick(2);
+        end
+        while (!(sink.tvalid === 1 && sink.tdata[`KME_B_TYPE] == `KME_TYPE_TRAILER)) tick();
+        if (jobs[0].status >= 0) fail("queue edge: the trailer was not held");
+
+        fork
+          begin
+            tick(delay < 0 ? 0 : delay);
+            submit(extra, 0);
+          end
+          begin
+            tick(delay < 0 ? -delay : 0);
+            sink.pause = 0;
+          end
+        join
+        while (jobs[0].status < 0) tick();
+        tick(4);
+        reg_read(`KME_REG_IRQ_STATUS, value);
+        accepted = !value[`KME_IRQ_OVERFLOW];
+        if (accepted) sb.add(extra, cycle());
+        else reg_write(`KME_REG_IRQ_STATUS, IRQ_OVERFLOW);
+        reg_read(`KME_REG_STATUS, value);
+        if (jobs[0].status != ST_DONE || jobs[1].status >= 0 || value[`KME_STS_QUEUE] != 1 + accepted)
+          fail($sformatf("queue edge, delay %0d: STATUS %h with the submit %s", delay, value,
+                         accepted ? "accepted" : "dropped"));
+        outcomes = {outcomes, accepted ? "A" : "O"};
+        check_end($sformatf("queue edge, delay %0d", delay));
+      end
+      sink.ready_pct = ready_pct;
+      note($sformatf("queue edge: submits by offset from -8, A accepted and O overflow: %s",
+                     outcomes));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Abort and submit in one CTRL write, and CTRL byte strobes
+    // -------------------------------------------------------------------------
+    task test_abort_submit();
+      kme_tb_job running_base;
+      kme_tb_job small_base;
+      kme_tb_job job;
+      longint    beats;
+
+      running_base = new_job("abort_submit_running", 136, 72);
+      use_synth(running_base, KME_SYN_NOISE, 1401, 1402);
+      small_base = new_job("abort_submit_small", 64, 64);
+      use_synth(small_base, KME_SYN_GRADIENT, 4, 13);
+      prepare(running_base);
+      prepare(small_base);
+
+      // Running job with 0, 1 and 2 queued, idle, and a new job that fails the check
+      for (int step = 0; step < 5; step++) begin
+        int        queued_count = step == 3 ? 0 : step == 4 ? 1 : step;
+        bit        running      = step != 3;
+        bit        bad          = step == 4;
+        bit        overflow     = step == 2;
+        string     what         = $sformatf("abort and submit in one write, step %0d", step);
+        kme_tb_job fresh        = clone_job(small_base, $sformatf("abort_submit_fresh_%0d", step));
+        int        extra        = IRQ_ABORTED;
+
+        if (running) begin
+          job = clone_job(running_base, $sformatf("abort_submit_running_%0d", step));
+          job.allowed = ALLOW_ABORTED;
+          write_job(job, 0, 1);
+          submit(job);
+          for (int q = 0; q < queued_count; q++) begin
+            kme_tb_job queued = clone_job(small_base, $sformatf("abort_submit_queued_%0d_%0d",
+                                                                step, q));
+            queued.allowed = ALLOW_FLUSHED;
+            write_job(queued, 0, 1);
+            submit(queued);
+          end
+          wait_records(job, 8);
+        end
+
+        if (bad) fresh.cap = 0;
+        write_job(fresh, 0, 1);
+        if (overflow) extra |= IRQ_OVERFLOW;
+        else if (bad) extra |= IRQ_CFG_ERR;
+        else sb.add(fresh, cycle());
+        reg_write(`KME_REG_CTRL, 1 << `KME_CTRL_ABORT | 1 << `KME_CTRL_SUBMIT);
+        check_end(what, extra);
+        if (!overflow && !bad && fresh.status != ST_DONE)
+          fail($sformatf("%s: the submitted job ended %s", what, status_name(fresh.status)));
+      end
+
+      // A CTRL write whose byte 0 strobe is clear changes nothing
+      job = clone_job(small_base, "abort_submit_strobe");
+      write_job(job, 0, 1);
+      beats = sink.accepted;
+      axil.write(`KME_REG_CTRL, 32'h3, 4'b1110);
+      tick(300);
+      reg_expect(`KME_REG_STATUS, 0, "CTRL write without the byte 0 strobe: STATUS");
+      reg_expect(`KME_REG_IRQ_STATUS, 0, "CTRL write without the byte 0 strobe: IRQ_STATUS");
+      if (sink.accepted != beats) fail("CTRL write without the byte 0 strobe started a job");
+
+      // Submit at an address with bits 1:0 set, then a clear without strobes
+      sb.add(job, cycle());
+      axil.write(`KME_REG_CTRL + 3, 1 << `KME_CTRL_SUBMIT);
+      wait_jobs();
+      tick(8);
+      axil.write(`KME_REG_IRQ_STATUS, 32'h1F, 4'b1110);
+      reg_expect(`KME_REG_IRQ_STATUS, IRQ_DONE, "IRQ_STATUS clear without the byte 0 strobe");
+      check_end("submit at an unaligned CTRL address");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Aborts held behind a done trailer, an abort drain and an error drain
+    // -------------------------------------------------------------------------
+    // A held abort acts once the pending trailers are sent, as an abort with
+    // no job running, so it also flushes the jobs submitted while it waited.
+    task test_abort_held();
+      kme_tb_job small_base;
+      kme_tb_job large_base;
+      kme_tb_job first;
+      kme_tb_job queued;
+      kme_tb_job later;
+      kme_tb_job last;
+      kme_tb_job clean;
+      int        value;
+      int        ready_pct = sink.ready_pct;
+
+      small_base = new_job("abort_held_small", 64, 64);
+      use_synth(small_base, KME_SYN_NOISE, 1601, 1602);
+      large_base = new_job("abort_held_large", 136, 72);
+      use_synth(large_base, KME_SYN_GRADIENT, 2, 19);
+      prepare(small_base);
+      prepare(large_base);
+
+      // Behind a done trailer
+      first  = clone_job(small_base, "abort_held_done");
+      queued = clone_job(small_base, "abort_held_done_queued");
+      later  = clone_job(small_base, "abort_held_done_later");
+      queued.allowed = ALLOW_FLUSHED;
+      later.allowed  = ALLOW_FLUSHED;
+      sink.ready_pct = 100;
+      write_job(first, 0, 1);
+      submit(first);
+      write_job(queued, 0, 1);
+      submit(queued);
+      wait_records(first, first.records.size() - 1);
+      sink.pause = 1;
+      while (first.received < first.records.size()) begin
+        sink.pause = 0;
+        tick();
+        sink.pause = 1;
+        tick(2);
+      end
+      while (!(sink.tvalid === 1 && sink.tdata[`KME_B_TYPE] == `KME_TYPE_TRAILER)) tick();
+      abort(0);
+      write_job(later, 0, 1);
+      submit(later);
+      tick(50);
+      reg_read(`KME_REG_STATUS, value);
+      if (!value[`KME_STS_BUSY] || value[`KME_STS_QUEUE] != 2)
+        fail($sformatf("abort behind a done trailer: STATUS %h", value));
+      sink.pause = 0;
+      check_end("abort behind a done trailer", IRQ_ABORTED);
+      sink.ready_pct = ready_pct;
+      if (first.status != ST_DONE) fail("abort behind a done trailer: the job was not done");
+
+      // During an abort drain
+      first = clone_job(large_base, "abort_held_drain");
+      queued = clone_job(small_base, "abort_held_drain_queued");
+      later  = clone_job(small_base, "abort_held_drain_later");
+      last   = clone_job(small_base, "abort_held_drain_last");
+      first.allowed  = ALLOW_ABORTED;
+      queued.allowed = ALLOW_FLUSHED;
+      later.allowed  = ALLOW_FLUSHED;
+      write_job(first, 0, 1);
+      submit(first);
+      wait_records(first, 5);
+      sink.pause = 1;
+      abort(0);
+      write_job(queued, 0, 1);
+      submit(queued);
+      abort(0);
+      write_job(later, 0, 1);
+      submit(later);
+      tick(2000);
+      reg_read(`KME_REG_STATUS, value);
+      if (!value[`KME_STS_BUSY] || !value[`KME_STS_DRAINING] || value[`KME_STS_QUEUE] != 2)
+        fail($sformatf("abort during an abort drain: STATUS %h", value));
+      sink.pause = 0;
+      check_end("abort during an abort drain", IRQ_ABORTED);
+      run_checked(last, "job after the held abort");
+
+      // During an error drain
+      first  = clone_job(large_base, "abort_held_error");
+      queued = clone_job(small_base, "abort_held_error_queued");
+      first.allowed  = ALLOW_ERROR;
+      queued.allowed = ALLOW_FLUSHED;
+      memory.slverr_burst  = 20;
+      memory.slverr_source = -1;
+      memory.slverr_beat   = 0;
+      memory.slverr_count  = 0;
+      memory.slverr_sent   = 0;
+      memory.slverr_cycle  = 0;
+      sink.pause = 1;
+      write_job(first, 0, 1);
+      submit(first);
+      for (int k = 0; k < 100000 && memory.slverr_cycle == 0; k++) tick();
+      if (memory.slverr_cycle == 0) fail("abort during an error drain: the error beat never came");
+      tick(20);
+      write_job(queued, 0, 1);
+      submit(queued);
+      abort(0);
+      tick(2000);
+      reg_read(`KME_REG_STATUS, value);
+      if (!value[`KME_STS_BUSY] || !value[`KME_STS_DRAINING] || value[`KME_STS_QUEUE] != 1)
+        fail($sformatf("abort during an error drain: STATUS %h", value));
+      sink.pause = 0;
+      check_end("abort during an error drain", IRQ_ABORTED);
+      memory.slverr_burst = 0;
+      reg_expect(`KME_REG_ERR_ADDR_LO, memory.slverr_addr[31:0], "error drain: ERR_ADDR_LO");
+      reg_expect(`KME_REG_ERR_INFO, (first.tag & 'hFFFF) << 16 | 2 << 4 | memory.slverr_area,
+                 "error drain: ERR_INFO");
+
+      clean = clone_job(large_base, "abort_held_clean");
+      run_checked(clean, "clean job after the held aborts");
+    endtask
+
+    // -------------------------------------------------------------------------
     // Main
     // -------------------------------------------------------------------------
     task run();
@@ -634,23 +1665,36 @@ package kme_tb_tests_pkg;
                      read_limit));
 
       case (test_name)
-        "cif":         test_pairs(352, 288, 2);
-        "hd":          test_pairs(1280, 720, 1);
-        "wide":        test_wide();
-        "flat":        test_flat();
-        "window":      test_window();
-        "cap":         test_cap();
-        "queue":       test_queue();
-        "reject":      test_reject();
-        "abort":       test_abort();
-        "slverr":      test_slverr();
-        "stream":      test_stream();
-        "reset":       test_reset();
-        "random_init": test_random_init();
-        "limit":       test_limit();
-        "irq":         test_irq();
-        "random":      test_random();
-        default:       fail($sformatf("unknown test '%s'", test_name));
+        "cif":          test_pairs(352, 288, 2);
+        "hd":           test_pairs(1280, 720, 1);
+        "wide":         test_wide();
+        "flat":         test_flat();
+        "window":       test_window();
+        "cap":          test_cap();
+        "queue":        test_queue();
+        "reject":       test_reject();
+        "abort":        test_abort();
+        "slverr":       test_slverr();
+        "stream":       test_stream();
+        "reset":        test_reset();
+        "random_init":  test_random_init();
+        "limit":        test_limit();
+        "irq":          test_irq();
+        "random":       test_random();
+        "tiny":         test_tiny();
+        "long":         test_long();
+        "edge_mv":      test_edge_mv();
+        "short_band":   test_short_band();
+        "cost_table":   test_cost_table();
+        "storm":        test_storm();
+        "abort_sweep":  test_abort_sweep();
+        "abort_stall":  test_abort_stall();
+        "slverr_place": test_slverr_place();
+        "reset_sweep":  test_reset_sweep();
+        "queue_edge":   test_queue_edge();
+        "abort_submit": test_abort_submit();
+        "abort_held":   test_abort_held();
+        default:        fail($sformatf("unknown test '%s'", test_name));
       endcase
 
       tick(20);
