@@ -86,6 +86,24 @@ random_init                Start from a random two-state image
 limit                      Read limits 1 and 16
 irq                        Interrupt enable, rise on DONE and W1C
 random                     Random jobs with fast, random and slow memory
+tiny                       64x64 to 80x72 pictures at RX 64 and RY 32
+long                       64x2304 and 4096x64 pictures with the widest pitch
+edge_mv                    Best vectors at plus and minus RX in the first and
+                           last CTU of a row
+short_band                 Heights just past a multiple of 64 at RY 32
+cost_table                 Zero, saturated, rising, falling and irregular
+                           tables at caps 1, 2 and 32
+storm                      Forty random jobs with random latency, read limit
+                           and stream pauses, also from a random start
+abort_sweep                Aborts at 54 delays, with queued and later jobs
+abort_stall                Aborts while the stream is paused
+slverr_place               SLVERR on the first, last and middle bursts of each
+                           stream
+reset_sweep                Resets of 1 to 8 cycles at many points of a job
+queue_edge                 Submits around the release of a full queue
+abort_submit               ABORT and SUBMIT in one write, strobes and
+                           unaligned addresses
+abort_held                 Aborts held behind a done trailer or a drain
 =========================  ==================================================
 
 Cases Not Built Yet

@@ -86,7 +86,7 @@ figures for one reference at 8 bits are given for information only.
 | Setup slack of the netlist before any buffering | | -1,437 ps | make synth |
 | Cells, registers, area | | 543,755 cells, 88,299 registers, 197,671 um2 | make synth |
 | Mutants killed | 30 drawn, at most 2 waived | 28 of 28 run, 2 waived | make mutants |
-| Tests | | 43 unit and 25 top-level tests pass, model self-test 41 checks | make test |
+| Tests | | 43 unit and 40 top-level tests pass, model self-test 41 checks | make test |
 
 ## Known issues
 
