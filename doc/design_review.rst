@@ -30,8 +30,9 @@ the row says so.
        checks only the words a read uses. Neighborhood loads are clipped to the
        window's words.
      - Window unit test (aligned reads at the last resident word), the window
-       hazard assertions, and top-level runs at RX 64 with widths that are and
-       are not multiples of 64 (1928x128, 352x288).
+       hazard assertions, and the top-level wide, tiny and edge_mv scenarios,
+       which put best vectors at plus and minus RX in the first and last CTU of
+       rows whose widths are and are not multiples of 64.
    * - Sixteen reads in flight of 4-beat bursts give about 10 bytes per cycle,
        so a CTU of two 10-bit references takes about 4,100 cycles.
      - High
@@ -111,5 +112,5 @@ the row says so.
      - An abort or error flushes only the jobs queued when it is accepted.
        Later submits stay queued, and the first starts once the last flushed
        trailer is sent.
-     - Job control unit test and the top-level scenario that submits during an
-       abort drain.
+     - Job control unit test and the top-level abort, abort_sweep and
+       abort_held scenarios, which submit during and after an abort drain.
