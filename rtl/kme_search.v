@@ -120,8 +120,8 @@ module kme_search (
     input [N-1:0] request;
     input [CW-1:0] first;
     integer          step;
-    reg  [CW-1:0] index;
-    reg           found;
+    reg     [CW-1:0] index;
+    reg              found;
     begin
       rr_pick = {N{1'b0}};
       found   = 1'b0;
@@ -196,36 +196,36 @@ module kme_search (
   wire [   N*`KME_FLAG_W-1:0] fin_flags;
 
   // Per-context views for the output selects
-  wire [               1:0] cbq_slot_of    [0:N-1];
-  wire [               1:0] cbq_trow_of    [0:N-1];
-  wire [               1:0] cbq_tcol_of    [0:N-1];
-  wire [`KME_REC_IDX_W-1:0] fin_index_of   [0:N-1];
-  wire [              11:0] fin_block_x_of [0:N-1];
-  wire [              11:0] fin_block_y_of [0:N-1];
-  wire [   `KME_MV_X_W-1:0] fin_mv_x_of    [0:N-1];
-  wire [   `KME_MV_Y_W-1:0] fin_mv_y_of    [0:N-1];
-  wire [    `KME_SAD_W-1:0] fin_sad_of     [0:N-1];
-  wire [   `KME_COST_W-1:0] fin_cost_of    [0:N-1];
-  wire [   `KME_FLAG_W-1:0] fin_flags_of   [0:N-1];
+  wire [                 1:0] cbq_slot_of     [0:N-1];
+  wire [                 1:0] cbq_trow_of     [0:N-1];
+  wire [                 1:0] cbq_tcol_of     [0:N-1];
+  wire [  `KME_REC_IDX_W-1:0] fin_index_of    [0:N-1];
+  wire [                11:0] fin_block_x_of  [0:N-1];
+  wire [                11:0] fin_block_y_of  [0:N-1];
+  wire [     `KME_MV_X_W-1:0] fin_mv_x_of     [0:N-1];
+  wire [     `KME_MV_Y_W-1:0] fin_mv_y_of     [0:N-1];
+  wire [      `KME_SAD_W-1:0] fin_sad_of      [0:N-1];
+  wire [     `KME_COST_W-1:0] fin_cost_of     [0:N-1];
+  wire [     `KME_FLAG_W-1:0] fin_flags_of    [0:N-1];
 
   // ---------------------------------------------------------------------------
   // CTU tracking
   // ---------------------------------------------------------------------------
-  wire                      dsp_valid;
-  wire                      dsp_take;
-  wire [              11:0] dsp_block_x;
-  wire [              11:0] dsp_block_y;
-  wire                      dsp_ref;
-  wire [`KME_REC_IDX_W-1:0] dsp_index;
-  wire                      dsp_half;
-  wire [               1:0] dsp_slot;
-  wire [               1:0] dsp_trow;
-  wire [               1:0] dsp_tcol;
-  wire [               1:0] gd_release;
-  wire [   `KME_WORD_W-1:0] gd_release_word;
-  wire                      fin_take;
-  wire                      fin_take_half;
-  wire                      ctu_empty;
+  wire                        dsp_valid;
+  wire                        dsp_take;
+  wire [                11:0] dsp_block_x;
+  wire [                11:0] dsp_block_y;
+  wire                        dsp_ref;
+  wire [  `KME_REC_IDX_W-1:0] dsp_index;
+  wire                        dsp_half;
+  wire [                 1:0] dsp_slot;
+  wire [                 1:0] dsp_trow;
+  wire [                 1:0] dsp_tcol;
+  wire [                 1:0] gd_release;
+  wire [     `KME_WORD_W-1:0] gd_release_word;
+  wire                        fin_take;
+  wire                        fin_take_half;
+  wire                        ctu_empty;
 
   kme_search_ctu u_ctu (
       .clk             (clk),
@@ -279,7 +279,7 @@ module kme_search (
   // ---------------------------------------------------------------------------
   // Dispatch to the lowest free context
   // ---------------------------------------------------------------------------
-  wire [N-1:0] ctx_free  = ~ctx_busy;
+  wire [N-1:0] ctx_free = ~ctx_busy;
   wire [N-1:0] free_pick = ctx_free & ~(ctx_free - 1'b1);
 
   assign dsp_take     = dsp_valid && (ctx_free != {N{1'b0}});
@@ -295,8 +295,8 @@ module kme_search (
   reg  [CW-1:0] cb_ctx_reg;
   reg  [CW-1:0] cb_first_reg;
 
-  wire          cb_load     = (!cb_valid_reg || cb_rd_ready) && (cbq_valid != {N{1'b0}});
-  wire [ N-1:0] cb_pick     = rr_pick(cbq_valid, cb_first_reg);
+  wire          cb_load = (!cb_valid_reg || cb_rd_ready) && (cbq_valid != {N{1'b0}});
+  wire [ N-1:0] cb_pick = rr_pick(cbq_valid, cb_first_reg);
   wire [CW-1:0] cb_pick_ctx = encode(cb_pick);
 
   assign cbq_grant = cb_load ? cb_pick : {N{1'b0}};
@@ -343,8 +343,8 @@ module kme_search (
   generate
     for (g = 0; g < N; g = g + 1) begin : g_ctx
       wire          rs_valid = ctx_ref[g] ? win1_rs_valid : win0_rs_valid;
-      wire [TW-1:0] rs_tag   = ctx_ref[g] ? win1_rs_tag : win0_rs_tag;
-      wire [TB-1:0] rs_tile  = ctx_ref[g] ? win1_rs_tile : win0_rs_tile;
+      wire [TW-1:0] rs_tag = ctx_ref[g] ? win1_rs_tag : win0_rs_tag;
+      wire [TB-1:0] rs_tile = ctx_ref[g] ? win1_rs_tile : win0_rs_tile;
 
       assign ld_ret[g]         = rs_valid && rs_tag[TAG_LOAD] && (rs_tag[CW-1:0] == g[CW-1:0]);
       assign cbq_slot_of[g]    = cbq_slot[g*2+:2];
@@ -555,8 +555,8 @@ module kme_search (
   reg  [   `KME_COST_W-1:0] done_cost_reg;
   reg  [   `KME_FLAG_W-1:0] done_flags_reg;
 
-  wire [ N-1:0] fin_pick = rr_pick(fin_valid, fin_first_reg);
-  wire [CW-1:0] fin_ctx  = encode(fin_pick);
+  wire [             N-1:0] fin_pick = rr_pick(fin_valid, fin_first_reg);
+  wire [            CW-1:0] fin_ctx = encode(fin_pick);
 
   assign fin_grant     = fin_pick;
   assign fin_take      = (fin_valid != {N{1'b0}});

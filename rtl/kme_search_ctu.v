@@ -69,38 +69,38 @@ module kme_search_ctu (
   // ---------------------------------------------------------------------------
   // Entry storage, two CTUs in search
   // ---------------------------------------------------------------------------
-  reg  [1:0] count_reg;
-  reg  [1:0] count_next;
-  reg        head_reg;
-  reg        head_next;
-  reg  [1:0] number_reg;
-  reg  [1:0] number_next;
+  reg  [   1:0] count_reg;
+  reg  [   1:0] count_next;
+  reg           head_reg;
+  reg           head_next;
+  reg  [   1:0] number_reg;
+  reg  [   1:0] number_next;
 
-  reg           alloc_reg     [0:1];
-  reg           alloc_next    [0:1];
-  reg           ready_reg     [0:1];
-  reg           ready_next    [0:1];
-  reg           all_sent_reg  [0:1];
-  reg           all_sent_next [0:1];
-  reg  [NW-1:0] sent_reg      [0:1];
-  reg  [NW-1:0] sent_next     [0:1];
-  reg  [NW-1:0] finished_reg  [0:1];
-  reg  [NW-1:0] finished_next [0:1];
+  reg           alloc_reg                      [0:1];
+  reg           alloc_next                     [0:1];
+  reg           ready_reg                      [0:1];
+  reg           ready_next                     [0:1];
+  reg           all_sent_reg                   [0:1];
+  reg           all_sent_next                  [0:1];
+  reg  [NW-1:0] sent_reg                       [0:1];
+  reg  [NW-1:0] sent_next                      [0:1];
+  reg  [NW-1:0] finished_reg                   [0:1];
+  reg  [NW-1:0] finished_next                  [0:1];
 
-  reg  [CW-1:0] col_reg        [0:1];
-  reg  [CW-1:0] row_reg        [0:1];
-  reg           row_last_reg   [0:1];
-  reg           last_reg       [0:1];
-  reg  [   1:0] slot_reg       [0:1];
-  reg           half_reg       [0:1];
-  reg  [   2:0] cols_reg       [0:1];
-  reg  [   2:0] rows_reg       [0:1];
-  reg  [WW-1:0] ready_word_reg [0:1];
-  reg  [WW-1:0] free_word_reg  [0:1];
+  reg  [CW-1:0] col_reg                        [0:1];
+  reg  [CW-1:0] row_reg                        [0:1];
+  reg           row_last_reg                   [0:1];
+  reg           last_reg                       [0:1];
+  reg  [   1:0] slot_reg                       [0:1];
+  reg           half_reg                       [0:1];
+  reg  [   2:0] cols_reg                       [0:1];
+  reg  [   2:0] rows_reg                       [0:1];
+  reg  [WW-1:0] ready_word_reg                 [0:1];
+  reg  [WW-1:0] free_word_reg                  [0:1];
 
-  wire       tail        = head_reg ^ count_reg[0];
-  wire       other       = ~head_reg;
-  wire [1:0] entry_valid;
+  wire          tail = head_reg ^ count_reg[0];
+  wire          other = ~head_reg;
+  wire [   1:0] entry_valid;
 
   assign entry_valid[0] = (count_reg == 2'd2) || ((count_reg == 2'd1) && !head_reg);
   assign entry_valid[1] = (count_reg == 2'd2) || ((count_reg == 2'd1) && head_reg);
@@ -108,7 +108,7 @@ module kme_search_ctu (
   // ---------------------------------------------------------------------------
   // Descriptor intake
   // ---------------------------------------------------------------------------
-  wire                    take     = ctu_valid && ctu_ready;
+  wire take = ctu_valid && ctu_ready;
   wire [`KME_WIDTH_W-1:0] remain_x = prm_width - {1'b0, ctu_col, 6'd0};
   wire [`KME_WIDTH_W-1:0] remain_y = {1'b0, prm_height} - {1'b0, ctu_row, 6'd0};
   wire [           2:0] take_cols = (remain_x[`KME_WIDTH_W-1:6] != 0) ? 3'd4 :
@@ -119,7 +119,7 @@ module kme_search_ctu (
   // Only the word index of these two columns is kept
   // verilator lint_off UNUSEDSIGNAL
   wire [`KME_XE_W-1:0] take_ready_x = take_x + 13'd127 + {6'd0, prm_range_x};
-  wire [`KME_XE_W-1:0] take_free_x  = take_x + 13'd128 - {6'd0, prm_range_x};
+  wire [`KME_XE_W-1:0] take_free_x = take_x + 13'd128 - {6'd0, prm_range_x};
   // verilator lint_on UNUSEDSIGNAL
 
   assign ctu_ready = (count_reg != 2'd2) && !job_stop && !job_clear;
@@ -145,7 +145,7 @@ module kme_search_ctu (
   // ---------------------------------------------------------------------------
   // Once set, readiness holds: the guard's mid only grows within a band and
   // the band moves on only after this CTU's row is released.
-  reg  [1:0] ready_now;
+  reg     [1:0] ready_now;
   integer       e;
 
   always @* begin
@@ -159,12 +159,12 @@ module kme_search_ctu (
   // ---------------------------------------------------------------------------
   // Result half allocation
   // ---------------------------------------------------------------------------
-  reg           offer_valid_reg;
-  reg           offer_valid_next;
-  reg           offer_entry_reg;
-  reg           offer_entry_next;
-  reg  [NW-1:0] offer_nrec_reg;
-  reg  [NW-1:0] offer_nrec_next;
+  reg offer_valid_reg;
+  reg offer_valid_next;
+  reg offer_entry_reg;
+  reg offer_entry_next;
+  reg [NW-1:0] offer_nrec_reg;
+  reg [NW-1:0] offer_nrec_next;
 
   wire offer_pick = alloc_reg[head_reg] ? other : head_reg;
   wire          offer_want = (entry_valid[head_reg] && !alloc_reg[head_reg]) ||
@@ -179,14 +179,14 @@ module kme_search_ctu (
   // ---------------------------------------------------------------------------
   // Dispatch order
   // ---------------------------------------------------------------------------
-  reg  [               1:0] bi_reg;
-  reg  [               1:0] bi_next;
-  reg  [               1:0] bj_reg;
-  reg  [               1:0] bj_next;
-  reg                       ref_reg;
-  reg                       ref_next;
-  reg  [`KME_REC_IDX_W-1:0] index_reg;
-  reg  [`KME_REC_IDX_W-1:0] index_next;
+  reg [1:0] bi_reg;
+  reg [1:0] bi_next;
+  reg [1:0] bj_reg;
+  reg [1:0] bj_next;
+  reg ref_reg;
+  reg ref_next;
+  reg [`KME_REC_IDX_W-1:0] index_reg;
+  reg [`KME_REC_IDX_W-1:0] index_next;
 
   wire send_pick = all_sent_reg[head_reg] ? other : head_reg;
   wire       send_want = (entry_valid[head_reg] && !all_sent_reg[head_reg]) ||
@@ -194,7 +194,7 @@ module kme_search_ctu (
   wire send_last_ref = !prm_two_ref || ref_reg;
   wire send_last_col = ({1'b0, bj_reg} == cols_reg[send_pick] - 3'd1);
   wire send_last_row = ({1'b0, bi_reg} == rows_reg[send_pick] - 3'd1);
-  wire send_last     = send_last_ref && send_last_col && send_last_row;
+  wire send_last = send_last_ref && send_last_col && send_last_row;
 
   wire send_ready = alloc_reg[send_pick] && ready_reg[send_pick];
 
@@ -211,25 +211,25 @@ module kme_search_ctu (
   // ---------------------------------------------------------------------------
   // Completion of the oldest CTU
   // ---------------------------------------------------------------------------
-  wire fin_entry  = (half_reg[head_reg] == fin_half) ? head_reg : other;
+  wire fin_entry = (half_reg[head_reg] == fin_half) ? head_reg : other;
   wire head_quiet = (finished_reg[head_reg] == sent_reg[head_reg]);
-  wire head_done  = entry_valid[head_reg] && all_sent_reg[head_reg] && head_quiet;
+  wire head_done = entry_valid[head_reg] && all_sent_reg[head_reg] && head_quiet;
   wire head_drop = entry_valid[head_reg] && job_stop && !all_sent_reg[head_reg] && head_quiet &&
                    !(offer_valid_reg && (offer_entry_reg == head_reg));
   wire pop = head_done || head_drop;
 
-  reg           cb_release_reg;
-  reg           cb_release_next;
-  reg  [   1:0] cb_slot_reg;
-  reg  [   1:0] cb_slot_next;
-  reg  [   1:0] gd_release_reg;
-  reg  [   1:0] gd_release_next;
-  reg  [WW-1:0] gd_word_reg;
-  reg  [WW-1:0] gd_word_next;
-  reg           row_release_reg;
-  reg           row_release_next;
-  reg           done_reg;
-  reg           done_next;
+  reg cb_release_reg;
+  reg cb_release_next;
+  reg [1:0] cb_slot_reg;
+  reg [1:0] cb_slot_next;
+  reg [1:0] gd_release_reg;
+  reg [1:0] gd_release_next;
+  reg [WW-1:0] gd_word_reg;
+  reg [WW-1:0] gd_word_next;
+  reg row_release_reg;
+  reg row_release_next;
+  reg done_reg;
+  reg done_next;
 
   // ---------------------------------------------------------------------------
   // Next state

@@ -158,8 +158,8 @@ module kme_search_ctx #(
     input [SW-1:0] x;
     input [`KME_WORD_W-1:0] lo;
     input [`KME_WORD_W-1:0] hi;
-    reg  [SW-5:0] w0;
-    reg  [SW-5:0] w1;
+    reg [SW-5:0] w0;
+    reg [SW-5:0] w1;
     begin
       w0 = x[SW-1:4];
       w1 = w0 + 1'b1;
@@ -180,96 +180,96 @@ module kme_search_ctx #(
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
-  reg  [           2:0] st_reg;
-  reg  [           2:0] st_next;
-  reg                   cbq_pend_reg;
-  reg                   cbq_pend_next;
-  reg                   cur_wait_reg;
-  reg                   cur_wait_next;
-  reg  [           1:0] kind_reg;
-  reg  [           1:0] kind_next;
-  reg  [           2:0] k_reg;
-  reg  [           2:0] k_next;
-  reg                   scan_done_reg;
-  reg                   scan_done_next;
-  reg                   best_valid_reg;
-  reg                   best_valid_next;
-  reg                   improved_reg;
-  reg                   improved_next;
-  reg  [`KME_CAP_W-1:0] iter_reg;
-  reg  [`KME_CAP_W-1:0] iter_next;
-  reg                   cap_flag_reg;
-  reg                   cap_flag_next;
-  reg                   edge_flag_reg;
-  reg                   edge_flag_next;
-  reg                   early_flag_reg;
-  reg                   early_flag_next;
-  reg                   p_valid_reg;
-  reg                   p_valid_next;
-  reg  [           3:0] out_reg;
-  reg  [           3:0] out_next;
-  reg  [           3:0] ld_mask_reg;
-  reg  [           3:0] ld_mask_next;
-  reg  [           2:0] ld_out_reg;
-  reg  [           2:0] ld_out_next;
-  reg                   sh_valid_reg;
-  reg                   sh_valid_next;
+  reg [2:0] st_reg;
+  reg [2:0] st_next;
+  reg cbq_pend_reg;
+  reg cbq_pend_next;
+  reg cur_wait_reg;
+  reg cur_wait_next;
+  reg [1:0] kind_reg;
+  reg [1:0] kind_next;
+  reg [2:0] k_reg;
+  reg [2:0] k_next;
+  reg scan_done_reg;
+  reg scan_done_next;
+  reg best_valid_reg;
+  reg best_valid_next;
+  reg improved_reg;
+  reg improved_next;
+  reg [`KME_CAP_W-1:0] iter_reg;
+  reg [`KME_CAP_W-1:0] iter_next;
+  reg cap_flag_reg;
+  reg cap_flag_next;
+  reg edge_flag_reg;
+  reg edge_flag_next;
+  reg early_flag_reg;
+  reg early_flag_next;
+  reg p_valid_reg;
+  reg p_valid_next;
+  reg [3:0] out_reg;
+  reg [3:0] out_next;
+  reg [3:0] ld_mask_reg;
+  reg [3:0] ld_mask_next;
+  reg [2:0] ld_out_reg;
+  reg [2:0] ld_out_next;
+  reg sh_valid_reg;
+  reg sh_valid_next;
 
   // Search payload, written before use and guarded by the state
-  reg  [              11:0] block_x_reg;
-  reg  [              11:0] block_y_reg;
-  reg                       ref_reg;
-  reg  [`KME_REC_IDX_W-1:0] index_reg;
-  reg                       half_reg;
-  reg  [               1:0] slot_reg;
-  reg  [               1:0] trow_reg;
-  reg  [               1:0] tcol_reg;
-  reg  [            SW-1:0] base_x_reg;
-  reg  [     `KME_YE_W-1:0] base_y_reg;
-  reg  [   `KME_WORD_W-1:0] word_lo_reg;
-  reg  [   `KME_WORD_W-1:0] word_hi_reg;
-  reg  [              15:0] col_valid_reg;
-  reg  [              15:0] row_valid_reg;
-  reg  [`KME_TILE_BITS-1:0] cur_tile_reg;
-  reg  [            XW-1:0] center_x_reg;
-  reg  [            YW-1:0] center_y_reg;
-  reg  [            XW-1:0] best_x_reg;
-  reg  [            YW-1:0] best_y_reg;
-  reg  [    `KME_SAD_W-1:0] best_sad_reg;
-  reg  [   `KME_COST_W-1:0] best_cost_reg;
-  reg                       p_win_reg;
-  reg  [            SW-1:0] p_x_reg;
-  reg  [     `KME_YE_W-1:0] p_y_reg;
-  reg  [               5:0] p_abs_x_reg;
-  reg  [               5:0] p_abs_y_reg;
-  reg  [               2:0] p_k_reg;
-  reg  [               2:0] p_sel_x_reg;
-  reg  [               2:0] p_sel_y_reg;
-  reg  [            SW-1:0] nb_x_reg;
-  reg  [     `KME_YE_W-1:0] nb_y_reg;
-  reg  [               2:0] sel_x_reg;
-  reg  [               2:0] sel_y_reg;
-  reg  [               2:0] sh_dx_reg;
-  reg  [               2:0] sh_dy_reg;
+  reg [11:0] block_x_reg;
+  reg [11:0] block_y_reg;
+  reg ref_reg;
+  reg [`KME_REC_IDX_W-1:0] index_reg;
+  reg half_reg;
+  reg [1:0] slot_reg;
+  reg [1:0] trow_reg;
+  reg [1:0] tcol_reg;
+  reg [SW-1:0] base_x_reg;
+  reg [`KME_YE_W-1:0] base_y_reg;
+  reg [`KME_WORD_W-1:0] word_lo_reg;
+  reg [`KME_WORD_W-1:0] word_hi_reg;
+  reg [15:0] col_valid_reg;
+  reg [15:0] row_valid_reg;
+  reg [`KME_TILE_BITS-1:0] cur_tile_reg;
+  reg [XW-1:0] center_x_reg;
+  reg [YW-1:0] center_y_reg;
+  reg [XW-1:0] best_x_reg;
+  reg [YW-1:0] best_y_reg;
+  reg [`KME_SAD_W-1:0] best_sad_reg;
+  reg [`KME_COST_W-1:0] best_cost_reg;
+  reg p_win_reg;
+  reg [SW-1:0] p_x_reg;
+  reg [`KME_YE_W-1:0] p_y_reg;
+  reg [5:0] p_abs_x_reg;
+  reg [5:0] p_abs_y_reg;
+  reg [2:0] p_k_reg;
+  reg [2:0] p_sel_x_reg;
+  reg [2:0] p_sel_y_reg;
+  reg [SW-1:0] nb_x_reg;
+  reg [`KME_YE_W-1:0] nb_y_reg;
+  reg [2:0] sel_x_reg;
+  reg [2:0] sel_y_reg;
+  reg [2:0] sh_dx_reg;
+  reg [2:0] sh_dy_reg;
 
   // ---------------------------------------------------------------------------
   // Candidate point of the scan
   // ---------------------------------------------------------------------------
   // The zero predictor is the only candidate of the predictor round.
   wire [5:0] scan_offset = offset(kind_reg, k_reg);
-  wire [2:0] scan_off_x  = scan_offset[5:3];
-  wire [2:0] scan_off_y  = scan_offset[2:0];
+  wire [2:0] scan_off_x = scan_offset[5:3];
+  wire [2:0] scan_off_y = scan_offset[2:0];
   wire        [     XW-1:0] cand_x = (kind_reg == KIND_PRED) ? {XW{1'b0}} :
                                      center_x_reg + {{(XW-3){scan_off_x[2]}}, scan_off_x};
   wire        [     YW-1:0] cand_y = (kind_reg == KIND_PRED) ? {YW{1'b0}} :
                                      center_y_reg + {{(YW-3){scan_off_y[2]}}, scan_off_y};
 
-  wire [XW:0] cand_x_wide  = {cand_x[XW-1], cand_x};
-  wire [YW:0] cand_y_wide  = {cand_y[YW-1], cand_y};
+  wire [XW:0] cand_x_wide = {cand_x[XW-1], cand_x};
+  wire [YW:0] cand_y_wide = {cand_y[YW-1], cand_y};
   wire [XW:0] range_x_wide = {{(XW + 1 - `KME_RX_W) {1'b0}}, prm_range_x};
-  wire [XW:0] range_x_neg  = ~range_x_wide + 1'b1;
+  wire [XW:0] range_x_neg = ~range_x_wide + 1'b1;
   wire [YW:0] range_y_wide = {{(YW + 1 - `KME_RY_W) {1'b0}}, prm_range_y};
-  wire [YW:0] range_y_neg  = ~range_y_wide + 1'b1;
+  wire [YW:0] range_y_neg = ~range_y_wide + 1'b1;
   wire cand_outside = ($signed(
       cand_x_wide
   ) > $signed(
@@ -290,11 +290,11 @@ module kme_search_ctx #(
 
   wire [XW-1:0] cand_mag_x = cand_x[XW-1] ? ~cand_x + 1'b1 : cand_x;
   wire [YW-1:0] cand_mag_y = cand_y[YW-1] ? ~cand_y + 1'b1 : cand_y;
-  wire [   5:0] cand_abs_x = (cand_mag_x > 63) ? 6'd63 : cand_mag_x[5:0];
-  wire [   5:0] cand_abs_y = (cand_mag_y > 63) ? 6'd63 : cand_mag_y[5:0];
+  wire [5:0] cand_abs_x = (cand_mag_x > 63) ? 6'd63 : cand_mag_x[5:0];
+  wire [5:0] cand_abs_y = (cand_mag_y > 63) ? 6'd63 : cand_mag_y[5:0];
 
   wire cand_seen;
-  wire loading   = (ld_mask_reg != 4'd0) || (ld_out_reg != 3'd0);
+  wire loading = (ld_mask_reg != 4'd0) || (ld_out_reg != 3'd0);
 
   // The scan may fill its point register in the cycle that the last tile is
   // written, because the point issues a cycle later and the reuse registers
@@ -322,8 +322,8 @@ module kme_search_ctx #(
   // Returned SAD results
   // ---------------------------------------------------------------------------
   wire [5:0] result_offset = offset(kind_reg, sr_k);
-  wire [2:0] result_off_x  = result_offset[5:3];
-  wire [2:0] result_off_y  = result_offset[2:0];
+  wire [2:0] result_off_x = result_offset[5:3];
+  wire [2:0] result_off_y = result_offset[2:0];
   wire        [     XW-1:0] result_x = (kind_reg == KIND_PRED) ? {XW{1'b0}} :
                                        center_x_reg + {{(XW-3){result_off_x[2]}}, result_off_x};
   wire        [     YW-1:0] result_y = (kind_reg == KIND_PRED) ? {YW{1'b0}} :
@@ -337,15 +337,15 @@ module kme_search_ctx #(
   // best point in the next cycle.
   wire                      round_end = (st_reg == ST_ROUND) && !loading && scan_done_reg &&
                                         !p_valid_reg && (out_reg == {3'd0, sr_valid});
-  wire          converged = (kind_reg == KIND_SMALL) && !improved_reg;
-  wire          early_hit = (prm_early != {`KME_COST_W{1'b0}}) && (best_cost_reg < prm_early);
-  wire          cap_hit   = (iter_reg >= prm_cap);
-  wire [XW-1:0] move_x    = best_x_reg - center_x_reg;
-  wire [YW-1:0] move_y    = best_y_reg - center_y_reg;
-  wire          moved_x   = (move_x != {XW{1'b0}});
-  wire          moved_y   = (move_y != {YW{1'b0}});
-  wire          refill_qx = !move_x[XW-1];
-  wire          refill_qy = !move_y[YW-1];
+  wire converged = (kind_reg == KIND_SMALL) && !improved_reg;
+  wire early_hit = (prm_early != {`KME_COST_W{1'b0}}) && (best_cost_reg < prm_early);
+  wire cap_hit = (iter_reg >= prm_cap);
+  wire [XW-1:0] move_x = best_x_reg - center_x_reg;
+  wire [YW-1:0] move_y = best_y_reg - center_y_reg;
+  wire moved_x = (move_x != {XW{1'b0}});
+  wire moved_y = (move_y != {YW{1'b0}});
+  wire refill_qx = !move_x[XW-1];
+  wire refill_qy = !move_y[YW-1];
 
   reg [3:0] refill;
 
@@ -595,7 +595,7 @@ module kme_search_ctx #(
   // ---------------------------------------------------------------------------
   wire          ld_pick_qx = !ld_mask_reg[0] && (ld_mask_reg[1] || !ld_mask_reg[2]);
   wire          ld_pick_qy = !ld_mask_reg[0] && !ld_mask_reg[1];
-  wire [SW-1:0] ld_x_wide  = nb_x_reg + {{(SW - 3) {1'b0}}, ld_pick_qx, 2'b00};
+  wire [SW-1:0] ld_x_wide = nb_x_reg + {{(SW - 3) {1'b0}}, ld_pick_qx, 2'b00};
 
   assign busy        = (st_reg != ST_IDLE);
 

@@ -68,8 +68,8 @@ module kme_search_issue (
     input [N-1:0] request;
     input [CW-1:0] first;
     integer          step;
-    reg  [CW-1:0] index;
-    reg           found;
+    reg     [CW-1:0] index;
+    reg              found;
     begin
       rr_pick = {N{1'b0}};
       found   = 1'b0;
@@ -97,20 +97,20 @@ module kme_search_issue (
   // ---------------------------------------------------------------------------
   // Per-context views of the flat buses
   // ---------------------------------------------------------------------------
-  wire [XW-1:0] pt_x_of     [0:N-1];
-  wire [YW-1:0] pt_y_of     [0:N-1];
-  wire [   1:0] pt_use_of   [0:N-1];
-  wire [   5:0] pt_abs_x_of [0:N-1];
-  wire [   5:0] pt_abs_y_of [0:N-1];
-  wire [   2:0] pt_k_of     [0:N-1];
-  wire [XW-1:0] ld_x_of     [0:N-1];
-  wire [YW-1:0] ld_y_of     [0:N-1];
-  wire [   1:0] ld_use_of   [0:N-1];
-  wire [TB-1:0] cur_of      [0:N-1];
-  wire [TB-1:0] reuse_of    [0:N-1];
-  wire [  15:0] cols_of     [0:N-1];
-  wire [  15:0] rows_of     [0:N-1];
-  wire [TB-1:0] win_tile_of [  0:1];
+  wire [XW-1:0] pt_x_of    [0:N-1];
+  wire [YW-1:0] pt_y_of    [0:N-1];
+  wire [   1:0] pt_use_of  [0:N-1];
+  wire [   5:0] pt_abs_x_of[0:N-1];
+  wire [   5:0] pt_abs_y_of[0:N-1];
+  wire [   2:0] pt_k_of    [0:N-1];
+  wire [XW-1:0] ld_x_of    [0:N-1];
+  wire [YW-1:0] ld_y_of    [0:N-1];
+  wire [   1:0] ld_use_of  [0:N-1];
+  wire [TB-1:0] cur_of     [0:N-1];
+  wire [TB-1:0] reuse_of   [0:N-1];
+  wire [  15:0] cols_of    [0:N-1];
+  wire [  15:0] rows_of    [0:N-1];
+  wire [TB-1:0] win_tile_of[  0:1];
 
   genvar g;
   generate
@@ -139,12 +139,12 @@ module kme_search_issue (
   // ---------------------------------------------------------------------------
   // A window-sourced point goes only in a cycle where its port is ready, so
   // the read transfers in the issue cycle and returns two cycles later.
-  reg  [CW-1:0] issue_first_reg;
-  reg  [CW-1:0] load_first_reg  [0:1];
-  reg  [ N-1:0] issue_request;
-  reg  [ N-1:0] load_request    [0:1];
-  reg  [ N-1:0] load_grant      [0:1];
-  reg  [   1:0] issue_port;
+  reg     [CW-1:0] issue_first_reg;
+  reg     [CW-1:0] load_first_reg  [0:1];
+  reg     [ N-1:0] issue_request;
+  reg     [ N-1:0] load_request    [0:1];
+  reg     [ N-1:0] load_grant      [0:1];
+  reg     [   1:0] issue_port;
   integer          c;
   integer          r;
 
@@ -155,7 +155,7 @@ module kme_search_issue (
   end
 
   wire [ N-1:0] issue_grant = rr_pick(issue_request, issue_first_reg);
-  wire [CW-1:0] issue_ctx   = encode(issue_grant);
+  wire [CW-1:0] issue_ctx = encode(issue_grant);
   wire          issue_valid = |issue_grant;
 
   always @* begin
@@ -189,7 +189,7 @@ module kme_search_issue (
   // ---------------------------------------------------------------------------
   wire [CW-1:0] load_ctx_0 = encode(load_grant[0]);
   wire [CW-1:0] load_ctx_1 = encode(load_grant[1]);
-  wire [TW-1:0] issue_tag  = {{(TW - CW) {1'b0}}, issue_ctx};
+  wire [TW-1:0] issue_tag = {{(TW - CW) {1'b0}}, issue_ctx};
   wire [TW-1:0] load_tag_0 = {
     {(TW - CW - 3) {1'b0}}, ld_qy[load_ctx_0], ld_qx[load_ctx_0], 1'b1, load_ctx_0
   };

@@ -26,8 +26,8 @@ module kme_search_visited #(
   // ---------------------------------------------------------------------------
   // Entry 0 is the newest. A full list drops its oldest point, which only
   // costs a repeated evaluation later.
-  reg  [        DEPTH-1:0] used_reg;
-  reg  [DEPTH*POINT_W-1:0] point_reg;
+  reg [        DEPTH-1:0] used_reg;
+  reg [DEPTH*POINT_W-1:0] point_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -48,8 +48,8 @@ module kme_search_visited #(
   // ---------------------------------------------------------------------------
   // Lookup
   // ---------------------------------------------------------------------------
-  wire [POINT_W-1:0] check_point = {check_x, check_y};
-  reg  [  DEPTH-1:0] match;
+  wire    [POINT_W-1:0] check_point = {check_x, check_y};
+  reg     [  DEPTH-1:0] match;
   integer               entry;
 
   always @* begin

@@ -4,197 +4,197 @@
 `include "kme_defs.vh"
 
 module kme_top (
-    input  wire                          clk,
-    input  wire                          rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // AXI4-Lite subordinate
-    input  wire                          s_axil_awvalid,
-    output wire                          s_axil_awready,
-    input  wire [ `KME_AXIL_ADDR_W-1:0]  s_axil_awaddr,
-    input  wire [                  2:0]  s_axil_awprot,
-    input  wire                          s_axil_wvalid,
-    output wire                          s_axil_wready,
-    input  wire [ `KME_AXIL_DATA_W-1:0]  s_axil_wdata,
-    input  wire [                  3:0]  s_axil_wstrb,
-    output wire                          s_axil_bvalid,
-    input  wire                          s_axil_bready,
-    output wire [                  1:0]  s_axil_bresp,
-    input  wire                          s_axil_arvalid,
-    output wire                          s_axil_arready,
-    input  wire [ `KME_AXIL_ADDR_W-1:0]  s_axil_araddr,
-    input  wire [                  2:0]  s_axil_arprot,
-    output wire                          s_axil_rvalid,
-    input  wire                          s_axil_rready,
-    output wire [ `KME_AXIL_DATA_W-1:0]  s_axil_rdata,
-    output wire [                  1:0]  s_axil_rresp,
+    input  wire                        s_axil_awvalid,
+    output wire                        s_axil_awready,
+    input  wire [`KME_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  wire [                 2:0] s_axil_awprot,
+    input  wire                        s_axil_wvalid,
+    output wire                        s_axil_wready,
+    input  wire [`KME_AXIL_DATA_W-1:0] s_axil_wdata,
+    input  wire [                 3:0] s_axil_wstrb,
+    output wire                        s_axil_bvalid,
+    input  wire                        s_axil_bready,
+    output wire [                 1:0] s_axil_bresp,
+    input  wire                        s_axil_arvalid,
+    output wire                        s_axil_arready,
+    input  wire [`KME_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  wire [                 2:0] s_axil_arprot,
+    output wire                        s_axil_rvalid,
+    input  wire                        s_axil_rready,
+    output wire [`KME_AXIL_DATA_W-1:0] s_axil_rdata,
+    output wire [                 1:0] s_axil_rresp,
 
     // AXI4 manager, read channels
-    output wire [    `KME_AXI_ID_W-1:0]  m_axi_arid,
-    output wire [  `KME_AXI_ADDR_W-1:0]  m_axi_araddr,
-    output wire [                  7:0]  m_axi_arlen,
-    output wire [                  2:0]  m_axi_arsize,
-    output wire [                  1:0]  m_axi_arburst,
-    output wire                          m_axi_arlock,
-    output wire [                  3:0]  m_axi_arcache,
-    output wire [                  2:0]  m_axi_arprot,
-    output wire [                  3:0]  m_axi_arqos,
-    output wire                          m_axi_arvalid,
-    input  wire                          m_axi_arready,
-    input  wire [    `KME_AXI_ID_W-1:0]  m_axi_rid,
-    input  wire [  `KME_AXI_DATA_W-1:0]  m_axi_rdata,
-    input  wire [                  1:0]  m_axi_rresp,
-    input  wire                          m_axi_rlast,
-    input  wire                          m_axi_rvalid,
-    output wire                          m_axi_rready,
+    output wire [  `KME_AXI_ID_W-1:0] m_axi_arid,
+    output wire [`KME_AXI_ADDR_W-1:0] m_axi_araddr,
+    output wire [                7:0] m_axi_arlen,
+    output wire [                2:0] m_axi_arsize,
+    output wire [                1:0] m_axi_arburst,
+    output wire                       m_axi_arlock,
+    output wire [                3:0] m_axi_arcache,
+    output wire [                2:0] m_axi_arprot,
+    output wire [                3:0] m_axi_arqos,
+    output wire                       m_axi_arvalid,
+    input  wire                       m_axi_arready,
+    input  wire [  `KME_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [`KME_AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [                1:0] m_axi_rresp,
+    input  wire                       m_axi_rlast,
+    input  wire                       m_axi_rvalid,
+    output wire                       m_axi_rready,
 
     // AXI4 manager, write channels
-    output wire [    `KME_AXI_ID_W-1:0]  m_axi_awid,
-    output wire [  `KME_AXI_ADDR_W-1:0]  m_axi_awaddr,
-    output wire [                  7:0]  m_axi_awlen,
-    output wire [                  2:0]  m_axi_awsize,
-    output wire [                  1:0]  m_axi_awburst,
-    output wire                          m_axi_awlock,
-    output wire [                  3:0]  m_axi_awcache,
-    output wire [                  2:0]  m_axi_awprot,
-    output wire [                  3:0]  m_axi_awqos,
-    output wire                          m_axi_awvalid,
-    input  wire                          m_axi_awready,
-    output wire [  `KME_AXI_DATA_W-1:0]  m_axi_wdata,
-    output wire [  `KME_AXI_STRB_W-1:0]  m_axi_wstrb,
-    output wire                          m_axi_wlast,
-    output wire                          m_axi_wvalid,
-    input  wire                          m_axi_wready,
-    input  wire [    `KME_AXI_ID_W-1:0]  m_axi_bid,
-    input  wire [                  1:0]  m_axi_bresp,
-    input  wire                          m_axi_bvalid,
-    output wire                          m_axi_bready,
+    output wire [  `KME_AXI_ID_W-1:0] m_axi_awid,
+    output wire [`KME_AXI_ADDR_W-1:0] m_axi_awaddr,
+    output wire [                7:0] m_axi_awlen,
+    output wire [                2:0] m_axi_awsize,
+    output wire [                1:0] m_axi_awburst,
+    output wire                       m_axi_awlock,
+    output wire [                3:0] m_axi_awcache,
+    output wire [                2:0] m_axi_awprot,
+    output wire [                3:0] m_axi_awqos,
+    output wire                       m_axi_awvalid,
+    input  wire                       m_axi_awready,
+    output wire [`KME_AXI_DATA_W-1:0] m_axi_wdata,
+    output wire [`KME_AXI_STRB_W-1:0] m_axi_wstrb,
+    output wire                       m_axi_wlast,
+    output wire                       m_axi_wvalid,
+    input  wire                       m_axi_wready,
+    input  wire [  `KME_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [                1:0] m_axi_bresp,
+    input  wire                       m_axi_bvalid,
+    output wire                       m_axi_bready,
 
     // Result stream
-    output wire                          m_axis_tvalid,
-    input  wire                          m_axis_tready,
-    output wire [ `KME_AXIS_DATA_W-1:0]  m_axis_tdata,
-    output wire                          m_axis_tlast,
+    output wire                        m_axis_tvalid,
+    input  wire                        m_axis_tready,
+    output wire [`KME_AXIS_DATA_W-1:0] m_axis_tdata,
+    output wire                        m_axis_tlast,
 
-    output wire                          irq
+    output wire irq
 );
 
   // ---------------------------------------------------------------------------
   // Interconnect
   // ---------------------------------------------------------------------------
-  wire                          job_push;
-  wire [        `KME_JOB_W-1:0] job_push_data;
-  wire [                   1:0] queue_level;
-  wire                          abort_req;
-  wire                          sts_busy;
-  wire                          sts_draining;
-  wire                          ev_done;
-  wire                          ev_error;
-  wire                          ev_aborted;
-  wire                          ev_err_capture;
-  wire [  `KME_AXI_ADDR_W-1:0]  ev_err_addr;
-  wire [       `KME_SRC_W-1:0]  ev_err_src;
-  wire [                   1:0] ev_err_resp;
-  wire [                  15:0] ev_err_tag;
-  wire                          ev_job_end;
-  wire [                  15:0] ev_job_tag;
-  wire [    `KME_STATUS_W-1:0]  ev_job_status;
+  wire                       job_push;
+  wire [     `KME_JOB_W-1:0] job_push_data;
+  wire [                1:0] queue_level;
+  wire                       abort_req;
+  wire                       sts_busy;
+  wire                       sts_draining;
+  wire                       ev_done;
+  wire                       ev_error;
+  wire                       ev_aborted;
+  wire                       ev_err_capture;
+  wire [`KME_AXI_ADDR_W-1:0] ev_err_addr;
+  wire [     `KME_SRC_W-1:0] ev_err_src;
+  wire [                1:0] ev_err_resp;
+  wire [               15:0] ev_err_tag;
+  wire                       ev_job_end;
+  wire [               15:0] ev_job_tag;
+  wire [  `KME_STATUS_W-1:0] ev_job_status;
 
-  wire                          job_clear;
-  wire                          job_stop;
-  wire [        `KME_JOB_W-1:0] job_active;
+  wire                       job_clear;
+  wire                       job_stop;
+  wire [     `KME_JOB_W-1:0] job_active;
 
-  wire                          search_ctu_valid;
-  wire                          search_ctu_ready;
-  wire [   `KME_CTU_IDX_W-1:0]  search_ctu_col;
-  wire [   `KME_CTU_IDX_W-1:0]  search_ctu_row;
-  wire                          search_ctu_row_first;
-  wire                          search_ctu_row_last;
-  wire                          search_ctu_last;
+  wire                       search_ctu_valid;
+  wire                       search_ctu_ready;
+  wire [ `KME_CTU_IDX_W-1:0] search_ctu_col;
+  wire [ `KME_CTU_IDX_W-1:0] search_ctu_row;
+  wire                       search_ctu_row_first;
+  wire                       search_ctu_row_last;
+  wire                       search_ctu_last;
 
-  wire                          fetch_idle;
-  wire                          fetch_err_valid;
-  wire [  `KME_AXI_ADDR_W-1:0]  fetch_err_addr;
-  wire [       `KME_SRC_W-1:0]  fetch_err_src;
-  wire [                   1:0] fetch_err_resp;
-  wire                          search_idle;
-  wire                          search_done;
-  wire                          row_release;
+  wire                       fetch_idle;
+  wire                       fetch_err_valid;
+  wire [`KME_AXI_ADDR_W-1:0] fetch_err_addr;
+  wire [     `KME_SRC_W-1:0] fetch_err_src;
+  wire [                1:0] fetch_err_resp;
+  wire                       search_idle;
+  wire                       search_done;
+  wire                       row_release;
 
-  wire                          trl_valid;
-  wire                          trl_ready;
-  wire [                  15:0] trl_tag;
-  wire [    `KME_STATUS_W-1:0]  trl_status;
-  wire                          trl_sent;
-  wire                          results_idle;
-  reg                           bready_reg;
+  wire                       trl_valid;
+  wire                       trl_ready;
+  wire [               15:0] trl_tag;
+  wire [  `KME_STATUS_W-1:0] trl_status;
+  wire                       trl_sent;
+  wire                       results_idle;
+  reg                        bready_reg;
 
   // Window write and guard nets, one set per reference
-  wire [                   1:0] win_wr_valid;
-  wire [                   1:0] win_wr_ready;
-  wire [  `KME_RING_ROW_W-1:0]  win_wr_row        [0:1];
-  wire [  `KME_RING_ROW_W-1:0]  win_wr_count      [0:1];
-  wire [      `KME_WORD_W-1:0]  win_wr_word       [0:1];
-  wire [                   1:0] win_wr_en         [0:1];
-  wire [   `KME_PAIR_BITS-1:0]  win_wr_data       [0:1];
-  wire [                   1:0] win_gd_restart;
-  wire [   `KME_CTU_IDX_W-1:0]  win_gd_restart_band[0:1];
-  wire [      `KME_WORD_W-1:0]  win_gd_restart_word[0:1];
-  wire [                   1:0] win_gd_claim;
-  wire [                   1:0] win_gd_land;
-  wire [                   1:0] win_gd_release;
-  wire [      `KME_WORD_W-1:0]  win_gd_release_word[0:1];
-  wire [   `KME_CTU_IDX_W-1:0]  win_gd_band       [0:1];
-  wire [      `KME_WORD_W-1:0]  win_gd_lo         [0:1];
-  wire [      `KME_WORD_W-1:0]  win_gd_mid        [0:1];
-  wire [      `KME_WORD_W-1:0]  win_gd_hi         [0:1];
-  wire [                   1:0] win_rd_valid;
-  wire [                   1:0] win_rd_ready;
-  wire [        `KME_XE_W-1:0]  win_rd_x          [0:1];
-  wire [        `KME_YE_W-1:0]  win_rd_y          [0:1];
-  wire [                   1:0] win_rd_use        [0:1];
-  wire [       `KME_TAG_W-1:0]  win_rd_tag        [0:1];
-  wire [                   1:0] win_rs_valid;
-  wire [       `KME_TAG_W-1:0]  win_rs_tag        [0:1];
-  wire [   `KME_TILE_BITS-1:0]  win_rs_tile       [0:1];
+  wire [                1:0] win_wr_valid;
+  wire [                1:0] win_wr_ready;
+  wire [`KME_RING_ROW_W-1:0] win_wr_row           [0:1];
+  wire [`KME_RING_ROW_W-1:0] win_wr_count         [0:1];
+  wire [    `KME_WORD_W-1:0] win_wr_word          [0:1];
+  wire [                1:0] win_wr_en            [0:1];
+  wire [ `KME_PAIR_BITS-1:0] win_wr_data          [0:1];
+  wire [                1:0] win_gd_restart;
+  wire [ `KME_CTU_IDX_W-1:0] win_gd_restart_band  [0:1];
+  wire [    `KME_WORD_W-1:0] win_gd_restart_word  [0:1];
+  wire [                1:0] win_gd_claim;
+  wire [                1:0] win_gd_land;
+  wire [                1:0] win_gd_release;
+  wire [    `KME_WORD_W-1:0] win_gd_release_word  [0:1];
+  wire [ `KME_CTU_IDX_W-1:0] win_gd_band          [0:1];
+  wire [    `KME_WORD_W-1:0] win_gd_lo            [0:1];
+  wire [    `KME_WORD_W-1:0] win_gd_mid           [0:1];
+  wire [    `KME_WORD_W-1:0] win_gd_hi            [0:1];
+  wire [                1:0] win_rd_valid;
+  wire [                1:0] win_rd_ready;
+  wire [      `KME_XE_W-1:0] win_rd_x             [0:1];
+  wire [      `KME_YE_W-1:0] win_rd_y             [0:1];
+  wire [                1:0] win_rd_use           [0:1];
+  wire [     `KME_TAG_W-1:0] win_rd_tag           [0:1];
+  wire [                1:0] win_rs_valid;
+  wire [     `KME_TAG_W-1:0] win_rs_tag           [0:1];
+  wire [ `KME_TILE_BITS-1:0] win_rs_tile          [0:1];
 
   // Current CTU buffer nets
-  wire                          cb_wr_valid;
-  wire                          cb_wr_ready;
-  wire [                   1:0] cb_wr_slot;
-  wire [                   5:0] cb_wr_row;
-  wire [                   1:0] cb_wr_tcol;
-  wire [                   1:0] cb_wr_en;
-  wire [   `KME_PAIR_BITS-1:0]  cb_wr_data;
-  wire                          cb_fill_done;
-  wire [                   1:0] cb_fill_slot;
-  wire                          cb_release_valid;
-  wire [                   1:0] cb_release_slot;
-  wire [                   3:0] cb_slot_full;
-  wire                          cb_rd_valid;
-  wire                          cb_rd_ready;
-  wire [                   1:0] cb_rd_slot;
-  wire [                   1:0] cb_rd_trow;
-  wire [                   1:0] cb_rd_tcol;
-  wire [       `KME_TAG_W-1:0]  cb_rd_tag;
-  wire                          cb_rs_valid;
-  wire [       `KME_TAG_W-1:0]  cb_rs_tag;
-  wire [   `KME_TILE_BITS-1:0]  cb_rs_tile;
+  wire                       cb_wr_valid;
+  wire                       cb_wr_ready;
+  wire [                1:0] cb_wr_slot;
+  wire [                5:0] cb_wr_row;
+  wire [                1:0] cb_wr_tcol;
+  wire [                1:0] cb_wr_en;
+  wire [ `KME_PAIR_BITS-1:0] cb_wr_data;
+  wire                       cb_fill_done;
+  wire [                1:0] cb_fill_slot;
+  wire                       cb_release_valid;
+  wire [                1:0] cb_release_slot;
+  wire [                3:0] cb_slot_full;
+  wire                       cb_rd_valid;
+  wire                       cb_rd_ready;
+  wire [                1:0] cb_rd_slot;
+  wire [                1:0] cb_rd_trow;
+  wire [                1:0] cb_rd_tcol;
+  wire [     `KME_TAG_W-1:0] cb_rd_tag;
+  wire                       cb_rs_valid;
+  wire [     `KME_TAG_W-1:0] cb_rs_tag;
+  wire [ `KME_TILE_BITS-1:0] cb_rs_tile;
 
   // Search to results nets
-  wire                          res_ctu_valid;
-  wire                          res_ctu_ready;
-  wire [    `KME_REC_IDX_W:0]   res_ctu_nrec;
-  wire                          res_done_valid;
-  wire                          res_done_half;
-  wire [  `KME_REC_IDX_W-1:0]   res_done_index;
-  wire [                  11:0] res_done_block_x;
-  wire [                  11:0] res_done_block_y;
-  wire                          res_done_ref;
-  wire [      `KME_MV_X_W-1:0]  res_done_mv_x;
-  wire [      `KME_MV_Y_W-1:0]  res_done_mv_y;
-  wire [       `KME_SAD_W-1:0]  res_done_sad;
-  wire [      `KME_COST_W-1:0]  res_done_cost;
-  wire [      `KME_FLAG_W-1:0]  res_done_flags;
+  wire                       res_ctu_valid;
+  wire                       res_ctu_ready;
+  wire [   `KME_REC_IDX_W:0] res_ctu_nrec;
+  wire                       res_done_valid;
+  wire                       res_done_half;
+  wire [ `KME_REC_IDX_W-1:0] res_done_index;
+  wire [               11:0] res_done_block_x;
+  wire [               11:0] res_done_block_y;
+  wire                       res_done_ref;
+  wire [    `KME_MV_X_W-1:0] res_done_mv_x;
+  wire [    `KME_MV_Y_W-1:0] res_done_mv_y;
+  wire [     `KME_SAD_W-1:0] res_done_sad;
+  wire [    `KME_COST_W-1:0] res_done_cost;
+  wire [    `KME_FLAG_W-1:0] res_done_flags;
 
   // ---------------------------------------------------------------------------
   // Job control
