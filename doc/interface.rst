@@ -55,7 +55,8 @@ Port                          Dir    Width   Use
 Reset
 -----
 
-``rst_n`` is sampled on the rising edge of ``clk``. While it is low, every
+``rst_n`` is sampled on the rising edge of ``clk``, and one sampled low edge is
+a complete reset. While it is low, every
 valid and ready output of the block is low, so no port offers or accepts a
 transfer. Reset returns every register to its reset value, empties the job
 queue, abandons the running job without a trailer, and forgets every
@@ -157,7 +158,9 @@ OVERFLOW  A submit finds the queue full
 
 ``irq`` is high while any bit of ``IRQ_STATUS`` AND ``IRQ_ENABLE`` is set.
 ``ERR_ADDR`` and ``ERR_INFO`` capture the first non-OKAY response of a job and
-keep it until the next job fails. ``LAST_JOB`` is written when each trailer is
+keep it until the next job fails. ``ERR_ADDR`` holds the start address of the
+failing burst, whichever of its beats carried the error. An error during an
+abort drain is not captured. ``LAST_JOB`` is written when each trailer is
 accepted.
 
 Jobs
