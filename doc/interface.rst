@@ -186,9 +186,8 @@ below fails.
 * When COLOC or FIELD_WR is set, the field base it uses and ``FIELD_PITCH``
   are multiples of 32, and ``FIELD_PITCH`` is at least 8 times
   ceil(width / 16).
-* Features not yet built are rejected by the same check: BLOCK other than
-  16x16, TWO_REF, TEN_BIT, SPATIAL, COLOC, FIELD_WR and a non-zero EARLY. The
-  README lists them as known issues.
+* BLOCK other than 16x16 is rejected by the same check, because the other
+  block sizes are not built yet. The README lists them as known issues.
 
 A submit that passes the check when two jobs are already queued is dropped
 and sets ``OVERFLOW``. The queue level is taken at the start of the cycle, so a
@@ -216,8 +215,10 @@ first of them starts without another submit once those trailers are sent.
 An abort while no job runs flushes the queued jobs in the same way and sets
 ``ABORTED``. An abort accepted during the drain of an earlier abort or error,
 or while a completed job's trailer waits for the stream, is held. It acts once
-those trailers are sent, as an abort while no job runs, so it flushes every
-job queued at that time. A write of 1 to both ``CTRL.ABORT`` and
+those trailers are sent, as an abort while no job runs, and flushes only the
+jobs that were queued when it was accepted and are still queued. A job
+submitted after the abort stays queued and starts once the flushed trailers
+are sent. A write of 1 to both ``CTRL.ABORT`` and
 ``CTRL.SUBMIT`` acts as the abort followed by the submit, and the submit sees
 the queue level from before the abort. An abort in the cycle that the running job completes does not
 change that job: its trailer is done, and the abort acts on the queued jobs
@@ -228,30 +229,45 @@ Error
 
 A response other than OKAY on any read or write fails the running job. Its
 data is never used. Handling then follows the abort, with status error for the
-running job and ``ERROR`` set instead of ``ABORTED``. The failing address and
-source go to ``ERR_ADDR`` and ``ERR_INFO``. A later error in the same job is
-not captured.
+running job and ``ERROR`` set instead of ``ABORTED``. The jobs flushed are
+those queued in the cycle that the error is accepted, and jobs submitted later
+stay queued. An error is never held, because every transaction of a job
+completes before the job can end. The failing address and source go to
+``ERR_ADDR`` and ``ERR_INFO``. For a write the address is the ``AWADDR`` of
+the failing write. A later error in the same job is not captured.
+
+After an abort or error no new read, write or search is issued. Field writes
+already issued complete, so the output field can hold the entries of some of
+the CTUs that finished before the stop. Which ones is not specified.
 
 Picture and field layouts
 =========================
 
 Pictures are luma planes. In the 8-bit layout sample (x, y) is the byte at
 base + y * pitch + x. In the 10-bit layout it is the little-endian 16-bit
-container at base + y * pitch + 2x whose bits 9:0 hold the sample and whose
-bits 15:10 are ignored. The current picture and the references share width,
+container at base + y * pitch + 2x whose bits 9:0 hold the sample. Bits
+15:10 are masked to zero, so whatever they hold has no effect. The current picture and the references share width,
 height and pitch. A read never touches a byte at or past base + H * pitch,
 nor a byte of a row at or past its 32-byte aligned end that holds column W-1.
 
 The vector field holds one 64-bit entry per 16x16 unit, reference 0 x,
 reference 0 y, reference 1 x and reference 1 y as signed 16-bit values from
 the low bits up, in raster order of units, with ``FIELD_PITCH`` bytes between
-unit rows. Only units whose top-left sample lies inside the picture are read
-or written. In 8x8 mode a unit stores the vector of its top-left 8x8 block. In
-32x32 and 64x64 modes every unit of a block stores the block's vector. A job
-with one reference writes zero for reference 1. The field of a job is read
-before any of its CTUs is searched that uses it and written after, and a job
-is done only when every write has its response, so a field can be read and
-written in place.
+unit rows. Unit (u, v) is at base + v * FIELD_PITCH + 8u. The four units of
+one unit row of a CTU are one aligned 32-byte beat. In 8x8 mode a unit stores
+the vector of its top-left 8x8 block. In 32x32 and 64x64 modes every unit of a
+block stores the block's vector. A job with one reference writes zero for
+reference 1.
+
+When COLOC is set, each CTU's unit rows that lie inside the picture are read
+from ``FRD_BASE`` as single-beat bursts before any search of the CTU starts.
+Entries of units past the right edge are read with their beat and ignored.
+When FIELD_WR is set, each CTU's unit rows that lie inside the picture are
+written to ``FWR_BASE`` as single-beat bursts after every search of the CTU
+has finished, with ``WSTRB`` clear for the units past the right edge. Writes
+use ``AWID`` 0. A job is done only when every write has its response. The
+field of a job is read before any of its CTUs is searched that uses it and
+written after, so a field can be read and written in place.
 
 Search
 ======
@@ -302,11 +318,24 @@ Predictors
 The candidates of the predictor round are, in this order: zero, left, above,
 above-right and co-located. Left, above and above-right are the final vectors
 of the neighboring blocks of the same size for the same reference, and are
-used only when SPATIAL is set. A neighbor is unavailable when it lies outside
-the picture or has not been searched earlier in record order. Co-located is the
-field entry, for the same reference, of the 16x16 unit that contains the
-block's top-left sample, and is used only when COLOC is set. An unavailable
-predictor is left out without a flag.
+used only when SPATIAL is set. For a block of size N at (bx, by) they are the
+blocks at (bx - N, by), (bx, by - N) and (bx + N, by - N). A neighbor is
+unavailable when it lies outside the picture or has not been searched earlier
+in record order:
+
+* left is unavailable when bx is 0;
+* above is unavailable when by is 0;
+* above-right is unavailable when by is 0, when bx + N is at least W, and when
+  bx + N is a multiple of 64 while by is not, because that block belongs to
+  the next CTU.
+
+Co-located is the field entry, for the same reference, of the 16x16 unit
+(bx >> 4, by >> 4) that contains the block's top-left sample, with its two
+signed 16-bit components. It is used only when COLOC is set. An unavailable
+predictor is left out without a flag. A predictor equal to zero or to an
+earlier predictor of the round is left out too, so no point is evaluated twice
+in the predictor round. A predictor outside the window is skipped and sets the
+edge flag.
 
 Search order
 ------------
@@ -402,13 +431,16 @@ Event and W1C of one IRQ bit in one cycle      The bit stays set
 Submit with two jobs queued                    Dropped, OVERFLOW set
 Submit in the frame-start cycle                Sees the queue level before the start
 Submit that fails the check with a full queue  CFG_ERR only
-Abort in the completion cycle of a job         The job ends done, queued jobs are flushed
+Abort in the completion cycle of a job         The job ends done, jobs queued at the abort
+                                               are flushed
 Abort and error in one cycle                   Abort wins, status aborted
 Error during an abort drain                    Ignored, the status stays aborted
-Abort during a drain or a pending trailer      Held until those trailers are sent, then acts
-                                               as an abort while idle
+Abort during a drain or a pending trailer      Held until those trailers are sent, then
+                                               flushes the jobs queued at the abort
 Abort, error and completion in one cycle       Abort beats error, error beats completion
 Submit during an abort or error drain          Stays queued and starts after the drain
+Submit after a held abort                      Stays queued and starts after the flushed
+                                               trailers
 Abort and submit in one CTRL write             Abort acts first, so the new job stays queued
 Field read and write of one buffer             Reads of a CTU precede its searches and writes
                                                follow them, so a field updates in place

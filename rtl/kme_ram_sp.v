@@ -31,6 +31,28 @@ module kme_ram_sp #(
           .rd_out (rdata)
       );
 
+    end else if (DEPTH == 256 && WIDTH == 32) begin : g_macro_256x32
+
+      fakeram7_256x32 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+
+    end else if (DEPTH == 128 && WIDTH == 64) begin : g_macro_128x64
+
+      fakeram7_128x64 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+
     end else if (DEPTH * WIDTH <= 4096) begin : g_flops
 
       // -----------------------------------------------------------------------

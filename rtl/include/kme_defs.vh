@@ -58,6 +58,18 @@
 `define KME_CB_RD_LAT      2
 `define KME_SAD_LAT        6
 
+// Predictors and the vector field
+`define KME_PRED_LAT       2
+`define KME_PRED_N         4
+`define KME_PRED_LEFT      0
+`define KME_PRED_ABOVE     1
+`define KME_PRED_ARIGHT    2
+`define KME_PRED_COLOC     3
+`define KME_FV_W           16
+`define KME_FIELD_ENTRY_W  64
+`define KME_FIELD_UNITS    4
+`define KME_LINE_COLS      512
+
 // Block size codes
 `define KME_BLK_8          2'd0
 `define KME_BLK_16         2'd1

@@ -1,0 +1,30 @@
+// =============================================================================
+// fakeram7_256x32.v : simulation model of the 256x32 ASAP7 RAM macro
+// =============================================================================
+// Simulation and lint only. Synthesis takes the macro from its Liberty file.
+
+module fakeram7_256x32 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 7:0] addr_in,
+    input  wire [31:0] wd_in,
+    output wire [31:0] rd_out
+);
+
+  reg [31:0] mem_reg[0:255];
+  reg [31:0] rd_out_reg;
+
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem_reg[addr_in] <= wd_in;
+      end else begin
+        rd_out_reg <= mem_reg[addr_in];
+      end
+    end
+  end
+
+  assign rd_out = rd_out_reg;
+
+endmodule
