@@ -18,7 +18,9 @@ read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} [list \
     $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
     $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
     $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-    $lib_dir/fakeram7_64x256.lib]
+    $lib_dir/fakeram7_64x256.lib \
+    $lib_dir/fakeram7_256x32.lib \
+    $lib_dir/fakeram7_128x64.lib]
 
 # -----------------------------------------------------------------------------
 # Design

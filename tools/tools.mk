@@ -14,7 +14,9 @@ SIM_TEMPLATE := $(SIM_TOOL) sim -f {flist} {csrc} --top {top} --seed {seed} --ca
 SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module kme_top
 
 # Elaboration check with the chip rules, latches refused
-ELAB_CMD = $(SYN_TOOL) lint --top kme_top --rules chip --no-latches --blackbox fakeram7_64x256 rtl/macros/fakeram7_64x256.v -f
+ELAB_MACROS := fakeram7_64x256 fakeram7_256x32 fakeram7_128x64
+ELAB_CMD = $(SYN_TOOL) lint --top kme_top --rules chip --no-latches \
+  $(foreach m,$(ELAB_MACROS),--blackbox $(m)) $(foreach m,$(ELAB_MACROS),rtl/macros/$(m).v) -f
 
 export SIM_TEMPLATE
 export SIM_RANDOM_INIT
