@@ -20,6 +20,11 @@
 #define MAX_WIDTH     4096
 #define MAX_HEIGHT    4096
 #define MAX_RANGE     127
+#define UNIT_SIZE     16
+#define UNIT_SHIFT    4
+#define MAX_UNITS_X   (MAX_WIDTH / UNIT_SIZE)
+#define MAX_UNITS_Y   (MAX_HEIGHT / UNIT_SIZE)
+#define REF_N         2
 
 #define FLAG_CAP      1
 #define FLAG_EDGE     2
@@ -86,11 +91,17 @@ typedef struct {
     unsigned  table[TABLE_N];
     int       count;
     record_t *records;
+    int       units_x;
+    int       units_y;
+    int16_t  *field;
 } job_t;
 
 static picture_t pictures[SLOT_N];
 static unsigned  cost_table[TABLE_N];
 static job_t     last_job;
+
+/* Input vector field, x and y per unit and reference */
+static int16_t   field_in[REF_N][MAX_UNITS_Y][MAX_UNITS_X][2];
 
 /* -----------------------------------------------------------------------------
  * Helpers
@@ -111,6 +122,12 @@ static int median3(int a, int b, int c)
     if (b > c)
         b = c;
     return a > b ? a : b;
+}
+
+/* Low 16 bits as a two's complement value */
+static int signed16(int value)
+{
+    return (int)(int16_t)(uint16_t)((unsigned)value & 0xFFFFu);
 }
 
 static int block_size(int block)
@@ -286,10 +303,44 @@ int kme_model_sample(int slot, int x, int y)
     return picture->data[(size_t)y * picture->width + x];
 }
 
+int kme_model_set_sample(int slot, int x, int y, int value)
+{
+    picture_t *picture;
+    int        maximum;
+
+    if (!picture_ready(slot))
+        return -1;
+    picture = &pictures[slot];
+    maximum = picture->ten_bit ? 1023 : 255;
+    if (x < 0 || x >= picture->width || y < 0 || y >= picture->height ||
+        value < 0 || value > maximum)
+        return -1;
+    picture->data[(size_t)y * picture->width + x] = (uint16_t)value;
+    return 0;
+}
+
 void kme_model_set_cost(int index, int value)
 {
     if (index >= 0 && index < TABLE_N)
         cost_table[index] = (unsigned)value & 0xFFFFu;
+}
+
+/* -----------------------------------------------------------------------------
+ * Input vector field
+ * -----------------------------------------------------------------------------
+ */
+void kme_model_clear_field(void)
+{
+    memset(field_in, 0, sizeof field_in);
+}
+
+void kme_model_set_field(int ux, int uy, int ref, int vx, int vy)
+{
+    if (ux < 0 || ux >= MAX_UNITS_X || uy < 0 || uy >= MAX_UNITS_Y ||
+        ref < 0 || ref >= REF_N)
+        return;
+    field_in[ref][uy][ux][0] = (int16_t)signed16(vx);
+    field_in[ref][uy][ux][1] = (int16_t)signed16(vy);
 }
 
 /* -----------------------------------------------------------------------------
@@ -462,44 +513,76 @@ static void search_block(const search_t *s, const int predictors[][2],
  * Job
  * -----------------------------------------------------------------------------
  */
+enum { PRED_LEFT, PRED_ABOVE, PRED_ARIGHT, PRED_COLOC, PRED_N };
+
+/* Final vectors of one reference, one entry per block */
 typedef struct {
     int *mv;
-    int *done;
     int  columns;
-    int  rows;
 } grid_t;
 
-static int grid_get(const grid_t *grid, int size, int bx, int by, int *mvx,
-                    int *mvy)
+/* An above-right block that starts a CTU column is searched later, except
+ * from the top block row of a CTU, where it lies in the CTU row above. */
+static int neighbor_available(int which, int bx, int by, int size, int width)
 {
-    int index;
+    int next_ctu = (bx + size) % CTU_SIZE == 0 && by % CTU_SIZE != 0;
 
-    if (bx < 0 || by < 0)
-        return 0;
-    bx /= size;
-    by /= size;
-    if (bx >= grid->columns || by >= grid->rows)
-        return 0;
-    index = by * grid->columns + bx;
-    if (!grid->done[index])
-        return 0;
+    switch (which) {
+    case PRED_LEFT:
+        return bx > 0;
+    case PRED_ABOVE:
+        return by > 0;
+    default:
+        return by > 0 && bx + size < width && !next_ctu;
+    }
+}
+
+static void grid_get(const grid_t *grid, int size, int bx, int by, int *mvx,
+                     int *mvy)
+{
+    int index = (by / size) * grid->columns + bx / size;
+
     *mvx = grid->mv[2 * index];
     *mvy = grid->mv[2 * index + 1];
-    return 1;
 }
 
 static void grid_put(grid_t *grid, int size, int bx, int by, int mvx, int mvy)
 {
     int index = (by / size) * grid->columns + bx / size;
 
-    grid->done[index] = 1;
     grid->mv[2 * index] = mvx;
     grid->mv[2 * index + 1] = mvy;
+}
+
+/* Output field entries of one record. An 8x8 block writes only when it is
+ * the top-left block of its unit, and a larger block writes every unit it
+ * covers whose top-left sample lies inside the picture. */
+static void field_put(const record_t *record)
+{
+    int span = last_job.size < UNIT_SIZE ? 1 : last_job.size / UNIT_SIZE;
+    int ux_first = record->bx >> UNIT_SHIFT;
+    int uy_first = record->by >> UNIT_SHIFT;
+    int ux, uy;
+
+    if (record->bx % UNIT_SIZE != 0 || record->by % UNIT_SIZE != 0)
+        return;
+    for (uy = uy_first; uy < uy_first + span && uy < last_job.units_y; uy++) {
+        for (ux = ux_first; ux < ux_first + span && ux < last_job.units_x;
+             ux++) {
+            int16_t *entry = last_job.field +
+                             (((size_t)uy * last_job.units_x + ux) * REF_N +
+                              record->ref) * 2;
+
+            entry[0] = (int16_t)record->mvx;
+            entry[1] = (int16_t)record->mvy;
+        }
+    }
 }
 
 static void release_job(void)
 {
     free(last_job.records);
+    free(last_job.field);
     memset(&last_job, 0, sizeof last_job);
 }
 
@@ -513,12 +596,12 @@ int kme_model_run(int block, int two_ref, int rx, int ry, int cap, int early,
     grid_t     grids[2];
     int        pad;
     int        width, height, columns, rows;
-    int        ctu_x, ctu_y, bx, by, ref;
+    int        ctu_x, ctu_y, bx, by, ref, index;
     int        failed = 0;
 
     release_job();
     if (size == 0 || rx < 0 || rx > MAX_RANGE || ry < 0 || ry > MAX_RANGE ||
-        cap < 0 || early < 0 || coloc)
+        cap < 0 || early < 0)
         return -1;
     if (!picture_ready(KME_PIC_CUR) || !picture_ready(KME_PIC_REF0) ||
         !same_format(KME_PIC_CUR, KME_PIC_REF0))
@@ -541,13 +624,9 @@ int kme_model_run(int block, int two_ref, int rx, int ry, int cap, int early,
     for (ref = 0; ref < ref_count && !failed; ref++) {
         padded[ref] = pad_reference(&pictures[KME_PIC_REF0 + ref], pad, &stride);
         grids[ref].columns = columns;
-        grids[ref].rows = rows;
-        grids[ref].mv = (int *)malloc(sizeof(int) * 2 * (size_t)columns *
-                                      (size_t)rows);
-        grids[ref].done = (int *)calloc((size_t)columns * (size_t)rows,
-                                        sizeof(int));
-        failed = padded[ref] == NULL || grids[ref].mv == NULL ||
-                 grids[ref].done == NULL;
+        grids[ref].mv = (int *)calloc(2 * (size_t)columns * (size_t)rows,
+                                      sizeof(int));
+        failed = padded[ref] == NULL || grids[ref].mv == NULL;
     }
 
     /* CTUs, blocks, references in record order */
@@ -556,28 +635,49 @@ int kme_model_run(int block, int two_ref, int rx, int ry, int cap, int early,
     for (by = ctu_y; by < ctu_y + CTU_SIZE && by < height; by += size)
     for (bx = ctu_x; bx < ctu_x + CTU_SIZE && bx < width; bx += size)
     for (ref = 0; ref < ref_count; ref++) {
+        static const int place[3][2] = { {-1, 0}, {0, -1}, {1, -1} };
         search_t  s;
-        int       predictors[3][2];
+        int       candidate[PRED_N][2];
+        int       usable[PRED_N];
+        int       predictors[PRED_N][2];
         int       predictor_count = 0;
         int       neighbor[3][2] = { {0, 0}, {0, 0}, {0, 0} };
-        int       k;
+        int       k, j;
         point_t   best;
         int       flags;
         record_t *record = &last_job.records[last_job.count++];
 
         /* left, above, above-right */
-        if (spatial) {
-            static const int place[3][2] = { {-1, 0}, {0, -1}, {1, -1} };
+        for (k = PRED_LEFT; k <= PRED_ARIGHT; k++) {
+            usable[k] = spatial &&
+                        neighbor_available(k, bx, by, size, width);
+            if (usable[k])
+                grid_get(&grids[ref], size, bx + place[k][0] * size,
+                         by + place[k][1] * size, &neighbor[k][0],
+                         &neighbor[k][1]);
+            candidate[k][0] = neighbor[k][0];
+            candidate[k][1] = neighbor[k][1];
+        }
 
-            for (k = 0; k < 3; k++) {
-                if (grid_get(&grids[ref], size, bx + place[k][0] * size,
-                             by + place[k][1] * size, &neighbor[k][0],
-                             &neighbor[k][1])) {
-                    predictors[predictor_count][0] = neighbor[k][0];
-                    predictors[predictor_count][1] = neighbor[k][1];
-                    predictor_count++;
-                }
-            }
+        /* co-located */
+        usable[PRED_COLOC] = coloc != 0;
+        candidate[PRED_COLOC][0] =
+            field_in[ref][by >> UNIT_SHIFT][bx >> UNIT_SHIFT][0];
+        candidate[PRED_COLOC][1] =
+            field_in[ref][by >> UNIT_SHIFT][bx >> UNIT_SHIFT][1];
+
+        /* drop zero and repeats */
+        for (k = 0; k < PRED_N; k++) {
+            int repeat = candidate[k][0] == 0 && candidate[k][1] == 0;
+
+            for (j = 0; j < k; j++)
+                repeat |= usable[j] && candidate[j][0] == candidate[k][0] &&
+                          candidate[j][1] == candidate[k][1];
+            if (!usable[k] || repeat)
+                continue;
+            predictors[predictor_count][0] = candidate[k][0];
+            predictors[predictor_count][1] = candidate[k][1];
+            predictor_count++;
         }
 
         s.cur = pictures[KME_PIC_CUR].data;
@@ -615,15 +715,27 @@ int kme_model_run(int block, int two_ref, int rx, int ry, int cap, int early,
     for (ref = 0; ref < 2; ref++) {
         free(padded[ref]);
         free(grids[ref].mv);
-        free(grids[ref].done);
     }
+
+    /* output field, zero for a reference the job does not search */
+    last_job.size = size;
+    last_job.units_x = (width + UNIT_SIZE - 1) / UNIT_SIZE;
+    last_job.units_y = (height + UNIT_SIZE - 1) / UNIT_SIZE;
+    if (!failed) {
+        last_job.field = (int16_t *)calloc((size_t)last_job.units_x *
+                                           (size_t)last_job.units_y *
+                                           REF_N * 2, sizeof(int16_t));
+        failed = last_job.field == NULL;
+    }
+    for (index = 0; index < last_job.count && !failed; index++)
+        field_put(&last_job.records[index]);
+
     if (failed) {
         release_job();
         return -1;
     }
 
     last_job.valid = 1;
-    last_job.size = size;
     last_job.two_ref = two_ref != 0;
     last_job.rx = rx;
     last_job.ry = ry;
@@ -632,6 +744,16 @@ int kme_model_run(int block, int two_ref, int rx, int ry, int cap, int early,
     last_job.height = height;
     memcpy(last_job.table, cost_table, sizeof cost_table);
     return last_job.count;
+}
+
+int kme_model_field_out(int ux, int uy, int ref, int comp)
+{
+    if (!last_job.valid || ux < 0 || ux >= last_job.units_x || uy < 0 ||
+        uy >= last_job.units_y || ref < 0 || ref >= REF_N || comp < 0 ||
+        comp > 1)
+        return 0;
+    return last_job.field[(((size_t)uy * last_job.units_x + ux) * REF_N + ref) *
+                          2 + comp];
 }
 
 /* -----------------------------------------------------------------------------

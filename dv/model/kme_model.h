@@ -31,16 +31,30 @@ int kme_model_synth(int slot, int kind, int seed, int width, int height,
 /* Sample (x, y) of a loaded picture, for filling the memory model. */
 int kme_model_sample(int slot, int x, int y);
 
+/* Overwrite one sample of a loaded picture, for corner cases. The value must
+ * fit the picture's bit depth. Returns 0, or -1 on failure. */
+int kme_model_set_sample(int slot, int x, int y, int value);
+
 /* Cost table entry T[index], index 0 to 63. */
 void kme_model_set_cost(int index, int value);
 
+/* Input vector field for the co-located predictor, one entry per 16x16
+ * unit and reference. Components keep their low 16 bits as a signed value,
+ * so raw field halfwords can be passed. The field holds until changed. */
+void kme_model_clear_field(void);
+void kme_model_set_field(int ux, int uy, int ref, int vx, int vy);
+
 /* Run the job on the loaded pictures. Returns the number of records, or -1
- * when a picture is missing or a parameter is out of range. The co-located
- * predictor is not modeled, so a job with COLOC set returns -1. The block
- * size can be given as its code (0 to 3) or in samples (8 to 64), here and
- * in the direct computations. */
+ * when a picture is missing or a parameter is out of range. With coloc set
+ * the input field supplies the co-located predictor. The block size can be
+ * given as its code (0 to 3) or in samples (8 to 64), here and in the direct
+ * computations. */
 int kme_model_run(int block, int two_ref, int rx, int ry, int cap, int early,
                   int spatial, int coloc, int tag);
+
+/* Output field entry of unit (ux, uy) after the last run, component 0 for x
+ * and 1 for y. Units outside the picture, and a failed run, give 0. */
+int kme_model_field_out(int ux, int uy, int ref, int comp);
 
 /* Expected stream beat of record 'index', bits 31:0 in w0 up to 127:96 in w3. */
 void kme_model_record(int index, int *w0, int *w1, int *w2, int *w3);

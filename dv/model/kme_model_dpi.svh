@@ -21,7 +21,15 @@ import "DPI-C" function int  kme_model_synth(input int slot, input int kind,
                                              input int height, input int ten_bit);
 import "DPI-C" function int  kme_model_sample(input int slot, input int x,
                                               input int y);
+import "DPI-C" function int  kme_model_set_sample(input int slot, input int x,
+                                                  input int y, input int value);
 import "DPI-C" function void kme_model_set_cost(input int index, input int value);
+
+// Input vector field
+import "DPI-C" function void kme_model_clear_field();
+import "DPI-C" function void kme_model_set_field(input int ux, input int uy,
+                                                 input int ref_index,
+                                                 input int vx, input int vy);
 
 // Job and records
 import "DPI-C" function int  kme_model_run(input int block, input int two_ref,
@@ -32,6 +40,9 @@ import "DPI-C" function int  kme_model_run(input int block, input int two_ref,
 import "DPI-C" function void kme_model_record(input int index, output int w0,
                                               output int w1, output int w2,
                                               output int w3);
+import "DPI-C" function int  kme_model_field_out(input int ux, input int uy,
+                                                 input int ref_index,
+                                                 input int comp);
 
 // Independent checks
 import "DPI-C" function int  kme_model_direct_sad(input int ref_index,

@@ -631,12 +631,505 @@ static void test_fields(void)
     free(ref0);
     free(ref1);
 
-    check("co-located predictor refused",
-          kme_model_run(1, 0, 64, 32, 16, 0, 0, 1, 0) == -1, "");
+    count = kme_model_run(1, 1, 64, 32, 16, 0, 1, 0, 0);
+    beats = decode_all(count);
+    kme_model_clear_field();
+    ok = kme_model_run(1, 1, 64, 32, 16, 0, 1, 1, 0) == count && count > 0;
+    for (i = 0; i < count && ok; i++) {
+        beat_t b;
+
+        decode(i, &b);
+        ok = memcmp(&b, &beats[i], sizeof b) == 0;
+    }
+    check("co-located zero field equals COLOC clear", ok, "%d records",
+          count);
+    free(beats);
+
     kme_model_synth(KME_PIC_REF1, KME_SYN_FLAT, 0, 64, 64, 0);
     check("reference 1 of another size refused",
           kme_model_run(1, 1, 64, 32, 16, 0, 0, 0, 0) == -1 &&
           kme_model_run(1, 0, 64, 32, 16, 0, 0, 0, 0) == 117, "");
+}
+
+/* -----------------------------------------------------------------------------
+ * Predictor round by hand
+ * -----------------------------------------------------------------------------
+ */
+
+/* Every case below runs on flat pictures with EARLY above any cost, so SAD is
+ * zero, the search stops after the predictor round, and the result is the
+ * cheapest predictor by the vector cost alone. */
+#define EARLY_ALL 0x7FFFFF
+
+typedef struct {
+    int mvx, mvy, cost, edge;
+} want_t;
+
+typedef struct {
+    int ux, uy, ref, vx, vy;
+} unit_t;
+
+static void flat_pair(int width, int height, int ten_bit)
+{
+    uint16_t *flat = constant(width, height, ten_bit ? 700 : 50);
+
+    put_picture(KME_PIC_CUR, flat, width, height, ten_bit);
+    put_picture(KME_PIC_REF0, flat, width, height, ten_bit);
+    put_picture(KME_PIC_REF1, flat, width, height, ten_bit);
+    free(flat);
+}
+
+static void set_units(const unit_t *units, int count)
+{
+    int k;
+
+    kme_model_clear_field();
+    for (k = 0; k < count; k++)
+        kme_model_set_field(units[k].ux, units[k].uy, units[k].ref,
+                            units[k].vx, units[k].vy);
+}
+
+/* Compares records first..first+count-1 with the wanted results, and expects
+ * SAD 0 with the cap and early flags from the predictor-round exit. */
+static void check_records(const char *name, int first, const want_t *want,
+                          int count, int total, int total_want)
+{
+    char detail[160] = "";
+    int  bad = total != total_want;
+    int  i;
+
+    if (bad)
+        snprintf(detail, sizeof detail, "%d records, %d expected", total,
+                 total_want);
+    for (i = 0; i < count && !bad; i++) {
+        beat_t b;
+
+        decode(first + i, &b);
+        if (b.mvx != want[i].mvx || b.mvy != want[i].mvy ||
+            b.cost != want[i].cost || b.edge != want[i].edge || b.sad != 0 ||
+            !b.cap || !b.early) {
+            bad = 1;
+            snprintf(detail, sizeof detail,
+                     "record %d: (%d,%d) cost %d edge %d, want (%d,%d) "
+                     "cost %d edge %d", first + i, b.mvx, b.mvy, b.cost,
+                     b.edge, want[i].mvx, want[i].mvy, want[i].cost,
+                     want[i].edge);
+        }
+    }
+    check(name, !bad, "%s", detail);
+}
+
+/* 96x64 in 32x32 blocks: B0 (0,0), B1 (32,0), B2 (0,32), B3 (32,32) in the
+ * first CTU, then B4 (64,0) and B5 (64,32). With T[i] = 1000 - i the cost is
+ * 2000 minus the distance from pmv, so the farthest predictor wins. */
+static void test_availability(void)
+{
+    static const unit_t units[] = {
+        {0, 0, 0, 6, 4}, {2, 0, 0, -8, 10}, {0, 2, 0, 20, 4},
+        {2, 2, 0, -4, -20}, {4, 0, 0, 30, -2}, {4, 2, 0, 40, 0},
+        {1, 0, 0, -25, 25}, {1, 1, 0, -25, 25}, {3, 1, 0, -25, 25},
+        {3, 3, 0, -25, 25}, {5, 3, 0, -25, 25}, {0, 0, 1, 9, 9},
+        {2, 2, 1, 9, 9}
+    };
+    static const want_t spatial[] = {
+        {  6,   4, 1990, 0 },   /* coloc, pmv 0 */
+        { -8,  10, 1982, 0 },   /* coloc, pmv median(B0, 0, 0) = 0 */
+        { 20,   4, 1980, 0 },   /* pmv (0,4) from above B0, above-right B1 */
+        { -4, -20, 1972, 0 },   /* pmv (0,4), above-right in the next CTU */
+        { 30,  -2, 1968, 0 },   /* left B1 across the CTU edge, pmv 0 */
+        { 30,  -2, 1970, 1 },   /* pmv (0,-2), coloc (40,0) past RX 32 */
+    };
+    static const want_t alone[] = {
+        {  6,   4, 1990, 0 }, { -8,  10, 1982, 0 }, { 20,   4, 1976, 0 },
+        { -4, -20, 1976, 0 }, { 30,  -2, 1968, 0 }, {  0,   0, 2000, 1 },
+    };
+    static const int coverage[][5] = {
+        {1, 1, 6, 4, 0}, {3, 0, -8, 10, 0}, {0, 3, 20, 4, 0},
+        {3, 3, -4, -20, 0}, {4, 1, 30, -2, 0}, {5, 2, 30, -2, 0},
+        {6, 0, 0, 0, 0}, {0, 4, 0, 0, 0}
+    };
+    int count, k, bad = 0, ref1 = 0;
+
+    flat_pair(96, 64, 0);
+    set_table(4);
+    set_units(units, (int)(sizeof units / sizeof units[0]));
+
+    count = kme_model_run(2, 0, 32, 32, 16, EARLY_ALL, 1, 1, 0);
+    check_records("predictors: availability, 32x32 in 96x64", 0, spatial, 6,
+                  count, 6);
+
+    for (k = 0; k < (int)(sizeof coverage / sizeof coverage[0]); k++) {
+        int ux = coverage[k][0];
+        int uy = coverage[k][1];
+
+        bad += kme_model_field_out(ux, uy, 0, 0) != coverage[k][2] ||
+               kme_model_field_out(ux, uy, 0, 1) != coverage[k][3];
+    }
+    for (k = 0; k < 24; k++)
+        ref1 += kme_model_field_out(k % 6, k / 6, 1, 0) != 0 ||
+                kme_model_field_out(k % 6, k / 6, 1, 1) != 0;
+    check("field out: 32x32 block in every unit", bad == 0,
+          "%d wrong", bad);
+    check("field out: one-reference job, ref 1 zero", ref1 == 0,
+          "%d nonzero", ref1);
+
+    count = kme_model_run(2, 0, 32, 32, 16, EARLY_ALL, 0, 1, 0);
+    check_records("predictors: co-located alone, SPATIAL clear", 0, alone, 6,
+                  count, 6);
+}
+
+/* Equal costs go to the earlier predictor of the round. */
+static void test_order(void)
+{
+    static const unit_t tie_units[] = {
+        {0, 0, 0, 6, 4}, {2, 0, 0, -10, 0}, {0, 2, 0, 16, 4},
+        {2, 2, 0, 4, -6}, {4, 0, 0, 0, -10}, {4, 2, 0, -3, -7}
+    };
+    static const want_t tie[] = {
+        {  6,  4, 1990, 0 },    /* coloc */
+        {  6,  4, 1990, 0 },    /* left ties coloc */
+        {  0,  0, 1990, 0 },    /* zero ties coloc, pmv (6,4) */
+        {  6,  4, 1990, 0 },    /* above ties coloc */
+        {  6,  4, 1990, 0 },    /* left ties coloc */
+        { -3, -7, 1980, 0 },    /* coloc, pmv (6,4) */
+    };
+    static const unit_t all_units[] = {
+        {0, 0, 0, 0, 8}, {1, 0, 0, -9, 0}, {2, 0, 0, 0, -11},
+        {0, 1, 0, 10, -1}, {1, 1, 0, 0, 9}
+    };
+    static const want_t all[] = {
+        {  0,   8, 1992, 0 }, { -9,   0, 1991, 0 }, {  0, -11, 1989, 0 },
+        {  0, -11, 1989, 0 },
+        { 10,  -1, 1989, 0 },   /* pmv (0,0) */
+        { 10,  -1, 1990, 0 },   /* left, above, above-right, coloc all tie */
+    };
+    static const unit_t pair_units[] = {
+        {0, 0, 0, 5, 0}, {1, 0, 0, 2, 6}, {0, 1, 0, 2, -6}
+    };
+    static const want_t above_first[] = {
+        { 5, 0, 120, 0 }, { 2, 6, 60, 0 }
+    };
+    static const want_t above_wins = { 5, 0, 110, 0 };
+    static const want_t aright_wins = { 2, 6, 110, 0 };
+    int count, i;
+
+    flat_pair(96, 64, 0);
+    set_table(4);
+    set_units(tie_units, (int)(sizeof tie_units / sizeof tie_units[0]));
+    count = kme_model_run(2, 0, 32, 32, 16, EARLY_ALL, 1, 1, 0);
+    check_records("predictors: zero, left, above before coloc", 0, tie, 6,
+                  count, 6);
+
+    flat_pair(64, 64, 0);
+    set_units(all_units, (int)(sizeof all_units / sizeof all_units[0]));
+    count = kme_model_run(1, 0, 32, 32, 16, EARLY_ALL, 1, 1, 0);
+    check_records("predictors: left first of a four-way tie", 0, all, 6,
+                  count, 16);
+
+    /* Block (0,16) sees above (5,0), above-right (2,6), pmv (2,0). The table
+     * is not monotonic, so above and above-right can tie at cost 110. */
+    for (i = 0; i < 64; i++)
+        kme_model_set_cost(i, 1000);
+    kme_model_set_cost(0, 100);
+    kme_model_set_cost(2, 50);
+    kme_model_set_cost(3, 10);
+    kme_model_set_cost(5, 20);
+    kme_model_set_cost(6, 10);
+    set_units(pair_units, (int)(sizeof pair_units / sizeof pair_units[0]));
+    count = kme_model_run(1, 0, 32, 32, 16, EARLY_ALL, 1, 1, 0);
+    check_records("predictors: row 0 feeding the pair", 0, above_first, 2,
+                  count, 16);
+    check_records("predictors: above before above-right, coloc", 4,
+                  &above_wins, 1, count, 16);
+
+    kme_model_set_cost(3, 12);
+    count = kme_model_run(1, 0, 32, 32, 16, EARLY_ALL, 1, 1, 0);
+    check_records("predictors: above-right before coloc", 4, &aright_wins, 1,
+                  count, 16);
+}
+
+/* 128x64 in 8x8 blocks with only unit (0,0) set to (5,3). Row 0 carries
+ * (5,3) to the right, rows 1 and 2 fall back to zero wherever pmv is (5,3),
+ * and block (56,8) keeps (5,3) because its above-right lies in the next CTU. */
+static void test_small_blocks(void)
+{
+    static const unit_t units[] = { {0, 0, 0, 5, 3} };
+    static const want_t row0 = { 5, 3, 1992, 0 };
+    static const want_t row1[] = {
+        {0, 0, 1992, 0}, {0, 0, 1992, 0}, {0, 0, 1992, 0}, {0, 0, 1992, 0},
+        {0, 0, 1992, 0}, {0, 0, 1992, 0}, {0, 0, 1992, 0}, {5, 3, 1992, 0}
+    };
+    static const want_t row2[] = {
+        {0, 0, 2000, 0}, {0, 0, 2000, 0}, {0, 0, 2000, 0}, {0, 0, 2000, 0},
+        {0, 0, 2000, 0}, {0, 0, 2000, 0}, {5, 3, 1992, 0}, {0, 0, 1992, 0}
+    };
+    static const int coverage[][4] = {
+        {0, 0, 5, 3}, {3, 0, 5, 3}, {0, 1, 0, 0}, {2, 1, 0, 0}, {3, 1, 5, 3},
+        {8, 0, 0, 0}
+    };
+    want_t first_row[8];
+    int    count, k, bad = 0;
+
+    for (k = 0; k < 8; k++)
+        first_row[k] = row0;
+    flat_pair(128, 64, 0);
+    set_table(4);
+    set_units(units, 1);
+    count = kme_model_run(0, 0, 32, 32, 16, EARLY_ALL, 1, 1, 0);
+    check_records("8x8: row 0 takes the left predictor", 0, first_row, 8,
+                  count, 128);
+    check_records("8x8: above-right in the next CTU unused", 8, row1, 8,
+                  count, 128);
+    check_records("8x8: row 2 medians", 16, row2, 8, count, 128);
+
+    for (k = 0; k < (int)(sizeof coverage / sizeof coverage[0]); k++)
+        bad += kme_model_field_out(coverage[k][0], coverage[k][1], 0, 0) !=
+               coverage[k][2] ||
+               kme_model_field_out(coverage[k][0], coverage[k][1], 0, 1) !=
+               coverage[k][3];
+    check("field out: 8x8 unit holds its top-left block", bad == 0,
+          "%d wrong", bad);
+}
+
+/* 72x64 in 64x64 blocks with two references. The second block is partial
+ * and covers unit column 4 only. */
+static void test_coloc_field(void)
+{
+    static const unit_t units[] = {
+        {0, 0, 0, 0xFFF9, 0x10002}, {0, 0, 1, 3, -32768}, {1, 0, 1, 4, 4},
+        {4, 0, 0, -12, 7}, {4, 0, 1, -6, -6}
+    };
+    static const want_t two[] = {
+        {  -7,  2, 1991, 0 },   /* 16-bit components of 0xFFF9, 0x10002 */
+        {   0,  0, 2000, 1 },   /* ref 1 coloc (3,-32768) past RY */
+        { -12,  7, 1981, 0 },
+        {  -6, -6, 1988, 0 },
+    };
+    static const int coverage[][6] = {
+        {0, 0, -7, 2, 0, 0}, {3, 3, -7, 2, 0, 0}, {4, 0, -12, 7, -6, -6},
+        {4, 3, -12, 7, -6, -6}, {5, 0, 0, 0, 0, 0}, {0, 4, 0, 0, 0, 0}
+    };
+    int count, k, bad = 0;
+
+    flat_pair(72, 64, 0);
+    set_table(4);
+    set_units(units, (int)(sizeof units / sizeof units[0]));
+    count = kme_model_run(3, 1, 32, 32, 16, EARLY_ALL, 0, 1, 0);
+    check_records("coloc: per reference, 16-bit, edge", 0, two, 4, count, 4);
+
+    for (k = 0; k < (int)(sizeof coverage / sizeof coverage[0]); k++) {
+        int ux = coverage[k][0];
+        int uy = coverage[k][1];
+
+        bad += kme_model_field_out(ux, uy, 0, 0) != coverage[k][2] ||
+               kme_model_field_out(ux, uy, 0, 1) != coverage[k][3] ||
+               kme_model_field_out(ux, uy, 1, 0) != coverage[k][4] ||
+               kme_model_field_out(ux, uy, 1, 1) != coverage[k][5];
+    }
+    check("field out: 64x64 partial, two references", bad == 0,
+          "%d wrong", bad);
+
+    kme_model_clear_field();
+    count = kme_model_run(3, 1, 32, 32, 16, EARLY_ALL, 0, 1, 0);
+    check("coloc: cleared field gives zero", count == 4 &&
+          kme_model_field_out(4, 0, 0, 0) == 0 &&
+          kme_model_field_out(4, 0, 1, 1) == 0, "");
+}
+
+/* -----------------------------------------------------------------------------
+ * 10-bit layout
+ * -----------------------------------------------------------------------------
+ */
+static void test_ten_bit_layout(void)
+{
+    char  path[1024];
+    FILE *file;
+    int   i, status, ok;
+
+    /* containers 0xFFFF, 0x8005, then 0xFC00 everywhere */
+    snprintf(path, sizeof path, "%s/masked.raw", folder);
+    file = fopen(path, "wb");
+    for (i = 0; file != NULL && i < 64 * 64; i++) {
+        unsigned value = i == 0 ? 0xFFFFu : i == 1 ? 0x8005u : 0xFC00u;
+
+        fputc((int)(value & 0xFF), file);
+        fputc((int)(value >> 8), file);
+    }
+    if (file != NULL)
+        fclose(file);
+    status = kme_model_load(KME_PIC_CUR, path, 0, 64, 64, 1);
+    kme_model_synth(KME_PIC_REF0, KME_SYN_FLAT, 0, 64, 64, 1);
+    check("10-bit: bits 15:10 masked on load",
+          status == 0 && kme_model_sample(KME_PIC_CUR, 0, 0) == 1023 &&
+          kme_model_sample(KME_PIC_CUR, 1, 0) == 5 &&
+          kme_model_sample(KME_PIC_CUR, 2, 0) == 0 &&
+          kme_model_direct_sad(0, 0, 0, 16, 0, 0) == 1028,
+          "SAD %d", kme_model_direct_sad(0, 0, 0, 16, 0, 0));
+
+    /* 1023 against 0 with one corner sample raised. The clamped reference
+     * repeats it over 2x2 samples at (-1,-1) and 6x10 at (-5,-9). */
+    kme_model_synth(KME_PIC_CUR, KME_SYN_FLAT, 1023, 64, 64, 1);
+    status = kme_model_set_sample(KME_PIC_REF0, 0, 0, 1023);
+    check("10-bit: set_sample and clamped corner",
+          status == 0 && kme_model_sample(KME_PIC_REF0, 0, 0) == 1023 &&
+          kme_model_sample(KME_PIC_CUR, 63, 63) == 1023 &&
+          kme_model_direct_sad(0, 0, 0, 16, 0, 0) == 255 * 1023 &&
+          kme_model_direct_sad(0, 0, 0, 16, -1, -1) == 252 * 1023 &&
+          kme_model_direct_sad(0, 0, 0, 16, -5, -9) == 196 * 1023,
+          "SAD %d and %d", kme_model_direct_sad(0, 0, 0, 16, 0, 0),
+          kme_model_direct_sad(0, 0, 0, 16, -1, -1));
+
+    kme_model_synth(KME_PIC_REF1, KME_SYN_FLAT, 0, 64, 64, 0);
+    ok = kme_model_set_sample(KME_PIC_REF0, 0, 0, 1024) == -1 &&
+         kme_model_set_sample(KME_PIC_REF0, 0, 0, -1) == -1 &&
+         kme_model_set_sample(KME_PIC_REF0, 64, 0, 1) == -1 &&
+         kme_model_set_sample(KME_PIC_REF1, 0, 0, 256) == -1 &&
+         kme_model_set_sample(KME_PIC_REF1, 0, 63, 255) == 0 &&
+         kme_model_sample(KME_PIC_REF1, 0, 63) == 255 &&
+         kme_model_sample(KME_PIC_REF0, 0, 0) == 1023;
+    check("set_sample refuses values past the bit depth", ok, "");
+}
+
+/* -----------------------------------------------------------------------------
+ * Random predictor rounds
+ * -----------------------------------------------------------------------------
+ */
+
+/* A second evaluation of the predictor round on flat pictures. A neighbor is
+ * available here when its record came earlier, and no predictor is dropped
+ * as a repeat, since a repeated point cannot cost strictly less. */
+static void test_random_rounds(void)
+{
+    int  trials = 60;
+    int  trial;
+    long records = 0, bad = 0, edges = 0, ties = 0;
+
+    for (trial = 0; trial < trials; trial++) {
+        int   width = 8 * test_range(8, 40);
+        int   height = test_range(64, 200);
+        int   size = 8 << test_range(0, 3);
+        int   two_ref = (int)(test_random() & 1u);
+        int   spatial = (int)(test_random() % 4u != 0);
+        int   coloc = (int)(test_random() % 4u != 0);
+        int   rx = test_range(8, 64);
+        int   ry = test_range(8, 32);
+        int   columns = (width + size - 1) / size;
+        int   rows = (height + size - 1) / size;
+        int   units_x = (width + 15) / 16;
+        int   units_y = (height + 15) / 16;
+        int  *field = malloc(sizeof(int) * 4 * (size_t)units_x * units_y);
+        int  *seen = calloc((size_t)2 * columns * rows, sizeof(int));
+        int  *mv = calloc((size_t)4 * columns * rows, sizeof(int));
+        int  *bx, *by, *ref;
+        int   table[64];
+        int   count, expected, i, k;
+
+        for (i = 0; i < 64; i++) {
+            table[i] = test_range(0, 7);
+            kme_model_set_cost(i, table[i]);
+        }
+        kme_model_clear_field();
+        for (i = 0; i < 4 * units_x * units_y; i++) {
+            int value = test_range(-12, 12);
+
+            if (test_random() % 8u == 0)
+                value = test_range(-32768, 32767);
+            else if (test_random() % 8u == 0)
+                value = 0;
+            field[i] = value;
+        }
+        for (i = 0; i < units_x * units_y; i++)
+            for (k = 0; k < 2; k++)
+                kme_model_set_field(i % units_x, i / units_x, k,
+                                    field[4 * i + 2 * k],
+                                    field[4 * i + 2 * k + 1]);
+        flat_pair(width, height, (int)(test_random() & 1u));
+
+        count = kme_model_run(size, two_ref, rx, ry, 16, EARLY_ALL, spatial,
+                              coloc, trial);
+        expected = expected_order(width, height, size, two_ref, NULL, NULL,
+                                  NULL);
+        bx = malloc(sizeof(int) * (size_t)expected);
+        by = malloc(sizeof(int) * (size_t)expected);
+        ref = malloc(sizeof(int) * (size_t)expected);
+        expected_order(width, height, size, two_ref, bx, by, ref);
+        bad += count != expected;
+
+        for (i = 0; i < count && i < expected; i++) {
+            int    column = bx[i] / size;
+            int    row = by[i] / size;
+            int    cand[5][2] = { {0, 0}, {0, 0}, {0, 0}, {0, 0}, {0, 0} };
+            int    use[5] = { 1, 0, 0, 0, 0 };
+            int    pmvx, pmvy, best = -1, best_cost = 0, edge = 0, at;
+            beat_t b;
+
+            for (k = 1; k <= 3 && spatial; k++) {
+                int c = column + (k == 1 ? -1 : k == 2 ? 0 : 1);
+                int r = row + (k == 1 ? 0 : -1);
+
+                if (c < 0 || r < 0 || c >= columns || r >= rows)
+                    continue;
+                at = (ref[i] * rows + r) * columns + c;
+                if (seen[at]) {
+                    use[k] = 1;
+                    cand[k][0] = mv[2 * at];
+                    cand[k][1] = mv[2 * at + 1];
+                }
+            }
+            pmvx = median(cand[1][0], cand[2][0], cand[3][0]);
+            pmvy = median(cand[1][1], cand[2][1], cand[3][1]);
+            if (coloc) {
+                at = (by[i] / 16) * units_x + bx[i] / 16;
+                use[4] = 1;
+                cand[4][0] = (int16_t)field[4 * at + 2 * ref[i]];
+                cand[4][1] = (int16_t)field[4 * at + 2 * ref[i] + 1];
+            }
+
+            for (k = 0; k < 5; k++) {
+                int cost;
+
+                if (!use[k])
+                    continue;
+                if (abs(cand[k][0]) > rx || abs(cand[k][1]) > ry) {
+                    edge = 1;
+                    continue;
+                }
+                cost = table[clip(abs(cand[k][0] - pmvx), 0, 63)] +
+                       table[clip(abs(cand[k][1] - pmvy), 0, 63)];
+                ties += best >= 0 && cost == best_cost &&
+                        (cand[k][0] != cand[best][0] ||
+                         cand[k][1] != cand[best][1]);
+                if (best < 0 || cost < best_cost) {
+                    best = k;
+                    best_cost = cost;
+                }
+            }
+
+            decode(i, &b);
+            records++;
+            edges += edge;
+            bad += b.bx != bx[i] || b.by != by[i] || b.ref != ref[i] ||
+                   b.mvx != cand[best][0] || b.mvy != cand[best][1] ||
+                   b.cost != best_cost || b.sad != 0 || b.edge != edge ||
+                   !b.cap || !b.early;
+
+            at = (ref[i] * rows + row) * columns + column;
+            seen[at] = 1;
+            mv[2 * at] = cand[best][0];
+            mv[2 * at + 1] = cand[best][1];
+        }
+
+        free(bx);
+        free(by);
+        free(ref);
+        free(field);
+        free(seen);
+        free(mv);
+    }
+    kme_model_clear_field();
+    check("random predictor rounds, second evaluation", bad == 0,
+          "%ld records, %ld with edge, %ld ties, %ld bad", records, edges,
+          ties, bad);
 }
 
 /* -----------------------------------------------------------------------------
@@ -649,7 +1142,7 @@ static void test_random_jobs(void)
     int    trial;
     long   records = 0, sad_bad = 0, cost_bad = 0, window_bad = 0;
     long   diamond_bad = 0, early_bad = 0, order_bad = 0, quality_bad = 0;
-    long   repeat_bad = 0, cap_bad = 0, converged = 0;
+    long   repeat_bad = 0, cap_bad = 0, converged = 0, field_bad = 0;
     double worst_gap = 0.0;
 
     for (trial = 0; trial < trials; trial++) {
@@ -662,6 +1155,9 @@ static void test_random_jobs(void)
         int       ry = test_range(8, 32);
         int       cap = test_range(1, 32);
         int       spatial = (int)(test_random() & 1u);
+        int       coloc = (int)(test_random() & 1u);
+        int       units_x = (width + 15) / 16;
+        int       units_y = (height + 15) / 16;
         int       early = 0;
         uint16_t *cur = smooth_noise(width, height, ten_bit);
         uint16_t *ref0 = shifted(cur, width, height, test_range(-12, 12),
@@ -677,12 +1173,17 @@ static void test_random_jobs(void)
         if (test_random() & 1u)
             early = size * size * test_range(1, 20) * (ten_bit ? 4 : 1);
         set_table(test_range(0, 3));
+        kme_model_clear_field();
+        for (i = 0; i < units_x * units_y; i++)
+            for (k = 0; k < 2; k++)
+                kme_model_set_field(i % units_x, i / units_x, k,
+                                    test_range(-16, 16), test_range(-16, 16));
         put_picture(KME_PIC_CUR, cur, width, height, ten_bit);
         put_picture(KME_PIC_REF0, ref0, width, height, ten_bit);
         put_picture(KME_PIC_REF1, ref1, width, height, ten_bit);
 
-        count = kme_model_run(size, two_ref, rx, ry, cap, early, spatial, 0,
-                              trial);
+        count = kme_model_run(size, two_ref, rx, ry, cap, early, spatial,
+                              coloc, trial);
         expected = expected_order(width, height, size, two_ref, NULL, NULL,
                                   NULL);
         bx = malloc(sizeof(int) * (size_t)(expected + 1));
@@ -729,6 +1230,36 @@ static void test_random_jobs(void)
                 }
             }
         }
+
+        /* output field from the record of the block holding sample (16u, 16v) */
+        {
+            int  columns = (width + size - 1) / size;
+            int  rows = (height + size - 1) / size;
+            int *source = malloc(sizeof(int) * 2 * (size_t)columns * rows);
+
+            for (i = 0; i < 2 * columns * rows; i++)
+                source[i] = -1;
+            for (i = 0; i < count; i++)
+                source[(beats[i].ref * rows + beats[i].by / size) * columns +
+                       beats[i].bx / size] = i;
+            for (i = 0; i < 2 * units_x * units_y; i++) {
+                int u = i % units_x;
+                int v = i / units_x % units_y;
+                int r = i / (units_x * units_y);
+                int at = source[(r * rows + 16 * v / size) * columns +
+                                16 * u / size];
+                int want_x = at < 0 ? 0 : beats[at].mvx;
+                int want_y = at < 0 ? 0 : beats[at].mvy;
+
+                field_bad += (r > two_ref ? at >= 0 : at < 0) ||
+                             kme_model_field_out(u, v, r, 0) != want_x ||
+                             kme_model_field_out(u, v, r, 1) != want_y;
+            }
+            field_bad += kme_model_field_out(units_x, 0, 0, 0) != 0 ||
+                         kme_model_field_out(0, units_y, 0, 1) != 0;
+            free(source);
+        }
+
         mean = count > 0 ? mean / count : 0.0;
         exhaustive = kme_model_exhaustive_mean_cost();
         quality_bad += !(exhaustive >= 0.0 && exhaustive <= mean);
@@ -738,7 +1269,7 @@ static void test_random_jobs(void)
         /* same job again, and the same job with CAP 32 */
         {
             int again = kme_model_run(size, two_ref, rx, ry, cap, early,
-                                      spatial, 0, trial);
+                                      spatial, coloc, trial);
 
             repeat_bad += again != count;
             for (i = 0; i < count && again == count; i++) {
@@ -749,7 +1280,8 @@ static void test_random_jobs(void)
             }
         }
         if (!spatial && early == 0) {
-            int full = kme_model_run(size, two_ref, rx, ry, 32, 0, 0, 0, trial);
+            int full = kme_model_run(size, two_ref, rx, ry, 32, 0, 0, coloc,
+                                     trial);
 
             for (i = 0; i < count && full == count; i++) {
                 beat_t b;
@@ -790,6 +1322,8 @@ static void test_random_jobs(void)
           "worst gap %.1f%%", 100.0 * worst_gap);
     check("random jobs: repeat run identical", repeat_bad == 0, "%ld bad",
           repeat_bad);
+    check("random jobs: output field from records", field_bad == 0,
+          "%ld bad", field_bad);
     check("random jobs: uncapped results hold at CAP 32", cap_bad == 0,
           "%ld bad", cap_bad);
 }
@@ -825,6 +1359,12 @@ int main(int argc, char **argv)
     test_partial();
     test_ten_bit();
     test_fields();
+    test_availability();
+    test_order();
+    test_small_blocks();
+    test_coloc_field();
+    test_ten_bit_layout();
+    test_random_rounds();
     test_random_jobs();
     test_speed();
 
