@@ -69,13 +69,22 @@ module kme_results (
   // State
   // ---------------------------------------------------------------------------
   reg                alloc_half_reg;
+  reg                alloc_parity_reg;
   reg  [ HALF_N-1:0] half_busy_reg;
-  reg  [INDEX_W-1:0] last_index_reg  [0:HALF_N-1];
+  reg  [ HALF_N-1:0] half_parity_reg;
+  reg  [INDEX_W-1:0] last_index_reg   [0:HALF_N-1];
   reg                send_half_reg;
   reg  [INDEX_W-1:0] send_index_reg;
   reg  [ENTRY_N-1:0] entry_valid_reg;
   reg                closed_reg;
   reg  [COUNT_W-1:0] count_reg;
+  reg                read_valid_reg;
+  reg                read_frees_reg;
+  reg                read_half_reg;
+  reg                skid_valid_reg;
+  reg  [ BEAT_W-1:0] skid_data_reg;
+  reg                skid_frees_reg;
+  reg                skid_half_reg;
   reg                beat_valid_reg;
   reg  [ BEAT_W-1:0] beat_data_reg;
   reg                beat_last_reg;
@@ -89,59 +98,89 @@ module kme_results (
   // job_clear, so no half can be taken for a job that has ended.
   wire               ctu_fire;
   wire [ ADDR_W-1:0] send_addr;
+  wire               send_bank;
   wire               next_ready;
+  wire [        1:0] pipe_count;
+  wire               pipe_room;
+  wire               pipe_empty;
   wire               beat_open;
   wire               beat_taken;
+  wire               send_request;
   wire               send_fire;
   wire               send_end;
+  wire               store_ready;
+  wire               store_empty;
   wire               trl_fire;
 
-  assign ctu_ready  = !closed_reg && !trl_valid && !half_busy_reg[alloc_half_reg];
-  assign ctu_fire   = ctu_valid && ctu_ready;
+  assign ctu_ready = !closed_reg && !trl_valid && !half_busy_reg[alloc_half_reg];
+  assign ctu_fire = ctu_valid && ctu_ready;
 
-  assign send_addr  = {send_half_reg, send_index_reg};
+  // Records of one job alternate between the banks in send order, so the
+  // first record of each half takes the parity that follows the last one of
+  // the half before it.
+  assign send_addr = {send_half_reg, send_index_reg};
+  assign send_bank = send_index_reg[0] ^ half_parity_reg[send_half_reg];
   assign next_ready = half_busy_reg[send_half_reg] && entry_valid_reg[send_addr];
-  assign beat_open  = !beat_valid_reg || m_axis_tready;
-  assign beat_taken = beat_valid_reg && m_axis_tready;
-  assign send_fire  = next_ready && beat_open;
-  assign send_end   = send_index_reg == last_index_reg[send_half_reg];
+  assign send_end = send_index_reg == last_index_reg[send_half_reg];
 
-  assign trl_ready  = !next_ready && beat_open;
-  assign trl_fire   = trl_valid && trl_ready;
-  assign trl_sent   = beat_taken && beat_last_reg;
+  // Read pipeline: one read in flight, a skid beat and the output beat. A read
+  // is issued only when its data has a place to land without a stall.
+  assign beat_open = !beat_valid_reg || m_axis_tready;
+  assign beat_taken = beat_valid_reg && m_axis_tready;
+  assign pipe_count = {1'b0, read_valid_reg} + {1'b0, skid_valid_reg} + {1'b0, beat_valid_reg};
+  assign pipe_room = pipe_count < 2'd2 || (pipe_count == 2'd2 && beat_taken);
+  assign pipe_empty = !read_valid_reg && !skid_valid_reg;
+  assign send_request = next_ready && pipe_room;
+  assign send_fire = send_request && store_ready;
+
+  assign trl_ready = !next_ready && store_empty && pipe_empty && beat_open;
+  assign trl_fire = trl_valid && trl_ready;
+  assign trl_sent = beat_taken && beat_last_reg;
 
   // ---------------------------------------------------------------------------
   // Store
   // ---------------------------------------------------------------------------
-  wire [ ADDR_W-1:0] done_addr;
-  wire [ENTRY_W-1:0] done_entry;
-  wire [ENTRY_W-1:0] send_entry;
+  wire [  ADDR_W-1:0] done_addr;
+  wire                done_bank;
+  wire [ ENTRY_W-1:0] done_entry;
+  wire [ ENTRY_W-1:0] send_entry;
+  wire [         1:0] stored_valid;
+  wire [2*ADDR_W-1:0] stored_addr;
 
-  wire [ MV_X_W-1:0] send_mv_x;
-  wire [ MV_Y_W-1:0] send_mv_y;
-  wire [  SAD_W-1:0] send_sad;
-  wire [ COST_W-1:0] send_cost;
-  wire [ FLAG_W-1:0] send_flags;
-  wire [COORD_W-1:0] send_block_x;
-  wire [COORD_W-1:0] send_block_y;
-  wire               send_ref;
+  wire [  MV_X_W-1:0] send_mv_x;
+  wire [  MV_Y_W-1:0] send_mv_y;
+  wire [   SAD_W-1:0] send_sad;
+  wire [  COST_W-1:0] send_cost;
+  wire [  FLAG_W-1:0] send_flags;
+  wire [ COORD_W-1:0] send_block_x;
+  wire [ COORD_W-1:0] send_block_y;
+  wire                send_ref;
 
   assign done_addr = {done_half, done_index};
+  assign done_bank = done_index[0] ^ half_parity_reg[done_half];
   assign done_entry = {
     done_mv_x, done_mv_y, done_sad, done_cost, done_flags, done_block_x, done_block_y, done_ref
   };
 
   kme_results_store #(
-      .ENTRY_N(ENTRY_N),
       .ENTRY_W(ENTRY_W),
       .ADDR_W (ADDR_W)
   ) u_store (
-      .clk    (clk),
-      .wr_en  (done_valid),
-      .wr_addr(done_addr),
-      .wr_data(done_entry),
-      .rd_addr(send_addr),
-      .rd_data(send_entry)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .job_clear(job_clear),
+      .wr_valid (done_valid),
+      .wr_bank  (done_bank),
+      .wr_addr  (done_addr),
+      .wr_data  (done_entry),
+      .rd_valid (send_request),
+      .rd_ready (store_ready),
+      .rd_bank  (send_bank),
+      .rd_addr  (send_addr[ADDR_W-1:1]),
+      .rd_data  (send_entry),
+      .st_valid (stored_valid),
+      .st_addr  (stored_addr),
+      .empty    (store_empty)
   );
 
   assign {
@@ -187,30 +226,67 @@ module kme_results (
   end
 
   // ---------------------------------------------------------------------------
-  // Output beat
+  // Read pipeline and output beat
   // ---------------------------------------------------------------------------
+  // The output beat loads from the skid beat first, then from the read in
+  // flight, then from a trailer. Read data that finds the output beat held
+  // waits in the skid beat.
+  wire beat_from_skid;
+  wire beat_from_read;
+  wire skid_from_read;
+
+  assign beat_from_skid = beat_open && skid_valid_reg;
+  assign beat_from_read = beat_open && !skid_valid_reg && read_valid_reg;
+  assign skid_from_read = read_valid_reg && !beat_from_read;
+
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
+      read_valid_reg <= 1'b0;
+      skid_valid_reg <= 1'b0;
       beat_valid_reg <= 1'b0;
       beat_last_reg  <= 1'b0;
       beat_frees_reg <= 1'b0;
-    end else if (send_fire) begin
-      beat_valid_reg <= 1'b1;
-      beat_last_reg  <= 1'b0;
-      beat_frees_reg <= send_end;
-    end else if (trl_fire) begin
-      beat_valid_reg <= 1'b1;
-      beat_last_reg  <= 1'b1;
-      beat_frees_reg <= 1'b0;
-    end else if (beat_taken) begin
-      beat_valid_reg <= 1'b0;
+    end else begin
+      read_valid_reg <= send_fire;
+      if (skid_from_read) begin
+        skid_valid_reg <= 1'b1;
+      end else if (beat_from_skid) begin
+        skid_valid_reg <= 1'b0;
+      end
+      if (beat_from_skid) begin
+        beat_valid_reg <= 1'b1;
+        beat_last_reg  <= 1'b0;
+        beat_frees_reg <= skid_frees_reg;
+      end else if (beat_from_read) begin
+        beat_valid_reg <= 1'b1;
+        beat_last_reg  <= 1'b0;
+        beat_frees_reg <= read_frees_reg;
+      end else if (trl_fire) begin
+        beat_valid_reg <= 1'b1;
+        beat_last_reg  <= 1'b1;
+        beat_frees_reg <= 1'b0;
+      end else if (beat_taken) begin
+        beat_valid_reg <= 1'b0;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (send_fire) begin
+      read_frees_reg <= send_end;
+      read_half_reg  <= send_half_reg;
+    end
+    if (skid_from_read) begin
+      skid_data_reg  <= record_beat;
+      skid_frees_reg <= read_frees_reg;
+      skid_half_reg  <= read_half_reg;
+    end
+    if (beat_from_skid) begin
+      beat_data_reg <= skid_data_reg;
+      beat_half_reg <= skid_half_reg;
+    end else if (beat_from_read) begin
       beat_data_reg <= record_beat;
-      beat_half_reg <= send_half_reg;
+      beat_half_reg <= read_half_reg;
     end else if (trl_fire) begin
       beat_data_reg <= trailer_beat;
     end
@@ -239,14 +315,18 @@ module kme_results (
 
   always @(posedge clk) begin
     if (!rst_n || job_clear || trl_fire) begin
-      half_busy_reg  <= {HALF_N{1'b0}};
-      alloc_half_reg <= 1'b0;
-      send_half_reg  <= 1'b0;
-      send_index_reg <= {INDEX_W{1'b0}};
+      half_busy_reg    <= {HALF_N{1'b0}};
+      half_parity_reg  <= {HALF_N{1'b0}};
+      alloc_half_reg   <= 1'b0;
+      alloc_parity_reg <= 1'b0;
+      send_half_reg    <= 1'b0;
+      send_index_reg   <= {INDEX_W{1'b0}};
     end else begin
       half_busy_reg <= half_busy_next;
       if (ctu_fire) begin
-        alloc_half_reg <= !alloc_half_reg;
+        half_parity_reg[alloc_half_reg] <= alloc_parity_reg;
+        alloc_half_reg                  <= !alloc_half_reg;
+        alloc_parity_reg                <= alloc_parity_reg ^ ctu_nrec[0];
       end
       if (send_fire) begin
         send_half_reg  <= send_end ? !send_half_reg : send_half_reg;
@@ -264,12 +344,16 @@ module kme_results (
   // ---------------------------------------------------------------------------
   // Entry valid bits
   // ---------------------------------------------------------------------------
+  // An entry is valid from its write into a bank until its read is issued.
   reg [ENTRY_N-1:0] entry_valid_next;
 
   always @(*) begin
     entry_valid_next = entry_valid_reg;
-    if (done_valid) begin
-      entry_valid_next[done_addr] = 1'b1;
+    if (stored_valid[0]) begin
+      entry_valid_next[stored_addr[0+:ADDR_W]] = 1'b1;
+    end
+    if (stored_valid[1]) begin
+      entry_valid_next[stored_addr[ADDR_W+:ADDR_W]] = 1'b1;
     end
     if (send_fire) begin
       entry_valid_next[send_addr] = 1'b0;
@@ -301,6 +385,7 @@ module kme_results (
     end
   end
 
-  assign idle = !(|half_busy_reg) && !(|entry_valid_reg) && !beat_valid_reg;
+  assign idle = !(|half_busy_reg) && !(|entry_valid_reg) && store_empty && pipe_empty &&
+      !beat_valid_reg;
 
 endmodule

@@ -22,7 +22,14 @@ module kme_results_sva (
     input wire                        m_axis_tready,
     input wire [`KME_AXIS_DATA_W-1:0] m_axis_tdata,
     input wire                        m_axis_tlast,
-    input wire                        idle
+    input wire                        idle,
+    input wire                        send_fire,
+    input wire                        send_bank,
+    input wire                        read_valid_reg,
+    input wire                        skid_valid_reg,
+    input wire                        beat_valid_reg,
+    input wire                        skid_from_read,
+    input wire                        beat_from_skid
 );
 
   // Properties that span a clock edge skip the first cycle after reset,
@@ -185,7 +192,9 @@ module kme_results_sva (
   else $error("CTU record count outside 1..128");
 
   a_ctu_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) rst_n && ctu_waits |=> ctu_valid && $stable(ctu_nrec))
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) rst_n && ctu_waits |=> ctu_valid && $stable(
+      ctu_nrec
+  ))
   else $error("CTU request changed before it was accepted");
 
   a_done_held_half :
@@ -205,6 +214,29 @@ module kme_results_sva (
   a_no_done_with_trailer :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) trl_valid |-> !done_valid)
   else $error("done write while a trailer command waits");
+
+  // ---------------------------------------------------------------------------
+  // Read pipeline
+  // ---------------------------------------------------------------------------
+  a_pipe_depth :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      !(read_valid_reg && skid_valid_reg && beat_valid_reg))
+  else $error("read issued with no place for its data");
+
+  a_skid_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      skid_from_read |-> !skid_valid_reg || beat_from_skid)
+  else $error("read data landed on a full skid beat");
+
+  // The write buffers rely on this, because a bank read in one cycle is free
+  // for a buffered finish in the next.
+  a_banks_alternate :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) send_fire && $past(
+      send_fire
+  ) |-> send_bank != $past(
+      send_bank
+  ))
+  else $error("two reads of one bank in consecutive cycles");
 
   a_clear_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) job_clear |-> idle)

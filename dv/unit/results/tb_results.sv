@@ -11,6 +11,16 @@ module tb_results;
   localparam WATCHDOG = 400000;
   localparam STALL_MAX = 20000;
 
+  // A record finished this many cycles ago must be on the stream. Its bank
+  // write can wait a cycle behind a read, and the read, the read data and
+  // the output beat take one cycle each.
+  localparam BUBBLE_LAT = 5;
+  localparam FULL_RATE_JOB = 9;
+
+  // Finish rates
+  localparam R_PERCENT = 0;
+  localparam R_BURST = 1;
+
   // Job kinds
   localparam K_DONE = 0;
   localparam K_ABORT = 1;
@@ -104,24 +114,30 @@ module tb_results;
   // ---------------------------------------------------------------------------
   // Job plan
   // ---------------------------------------------------------------------------
+  int                  job_now;
   int                  kind;
   int                  phase;
   int                  ctu_n;
-  int                  nrec                  [MAX_CTU];
-  bit          [ 11:0] rec_bx                [MAX_CTU] [DEPTH];
-  bit          [ 11:0] rec_by                [MAX_CTU] [DEPTH];
-  bit                  rec_ref               [MAX_CTU] [DEPTH];
-  bit          [  7:0] rec_mvx               [MAX_CTU] [DEPTH];
-  bit          [  6:0] rec_mvy               [MAX_CTU] [DEPTH];
-  bit          [ 21:0] rec_sad               [MAX_CTU] [DEPTH];
-  bit          [ 22:0] rec_cost              [MAX_CTU] [DEPTH];
-  bit          [  2:0] rec_flags             [MAX_CTU] [DEPTH];
-  bit                  written               [MAX_CTU] [DEPTH];
-  int                  order                 [MAX_CTU] [DEPTH];
-  int                  order_len             [MAX_CTU];
-  int                  order_pos             [MAX_CTU];
+  int                  nrec                      [MAX_CTU];
+  bit          [ 11:0] rec_bx                    [MAX_CTU] [DEPTH];
+  bit          [ 11:0] rec_by                    [MAX_CTU] [DEPTH];
+  bit                  rec_ref                   [MAX_CTU] [DEPTH];
+  bit          [  7:0] rec_mvx                   [MAX_CTU] [DEPTH];
+  bit          [  6:0] rec_mvy                   [MAX_CTU] [DEPTH];
+  bit          [ 21:0] rec_sad                   [MAX_CTU] [DEPTH];
+  bit          [ 22:0] rec_cost                  [MAX_CTU] [DEPTH];
+  bit          [  2:0] rec_flags                 [MAX_CTU] [DEPTH];
+  bit                  written                   [MAX_CTU] [DEPTH];
+  int unsigned         finished_at               [MAX_CTU] [DEPTH];
+  int                  first_seq                 [MAX_CTU];
+  int                  order                     [MAX_CTU] [DEPTH];
+  int                  order_len                 [MAX_CTU];
+  int                  order_pos                 [MAX_CTU];
 
   int                  ready_mode;
+  int                  rate_mode;
+  int                  burst_left;
+  int                  gap_left;
   int                  write_pct;
   int                  keep_pct;
   int                  stop_at;
@@ -161,7 +177,7 @@ module tb_results;
   int unsigned         cycle = 0;
   int unsigned         errors = 0;
   int unsigned         records_checked = 0;
-  int unsigned         trailers_checked      [      4];
+  int unsigned         trailers_checked          [      4];
   int unsigned         blocked_full = 0;
   int unsigned         dropped_records = 0;
   int unsigned         zero_count_aborts = 0;
@@ -169,6 +185,15 @@ module tb_results;
   int unsigned         stalls = 0;
   int unsigned         resets = 0;
   int unsigned         last_progress = 0;
+  int unsigned         bubbles_burst = 0;
+  int unsigned         bubbles_percent = 0;
+  int unsigned         beat_run = 0;
+  int unsigned         longest_run = 0;
+  int unsigned         full_rate_run = 0;
+  int unsigned         finishes_in_run = 0;
+  int unsigned         finishes_on_read_bank = 0;
+  int unsigned         full_rate_finishes = 0;
+  int unsigned         full_rate_read_bank = 0;
 
   task automatic fail(input string msg);
     errors++;
@@ -220,6 +245,13 @@ module tb_results;
     return length;
   endfunction
 
+  function automatic int written_count(input int k);
+    int count;
+    count = 0;
+    for (int i = 0; i < nrec[k]; i++) if (written[k][i]) count++;
+    return count;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Job set-up
   // ---------------------------------------------------------------------------
@@ -236,6 +268,8 @@ module tb_results;
   task automatic plan_job(input int job);
     int style;
     int roll;
+
+    job_now = job;
 
     // the first jobs are directed, the rest random
     case (job)
@@ -284,6 +318,11 @@ module tb_results;
         style = 0;
         ctu_n = 8;
       end
+      FULL_RATE_JOB: begin
+        kind  = K_DONE;
+        style = 1;
+        ctu_n = 6;
+      end
       default: begin
         roll = $urandom_range(0, 99);
         kind = (roll < 40) ? K_DONE : (roll < 65) ? K_ABORT : (roll < 85) ? K_ERROR :
@@ -295,6 +334,7 @@ module tb_results;
 
     for (int k = 0; k < ctu_n; k++) begin
       nrec[k] = pick_nrec(style);
+      first_seq[k] = (k == 0) ? 0 : first_seq[k-1] + nrec[k-1];
       if (nrec[k] == DEPTH) nrec_128++;
       for (int i = 0; i < nrec[k]; i++) begin
         rec_bx[k][i]    = 12'($urandom);
@@ -308,13 +348,19 @@ module tb_results;
         written[k][i]   = 1'b0;
         order[k][i]     = i;
       end
-      // completion order, a random permutation
-      for (int i = nrec[k] - 1; i > 0; i--) begin
-        int j, t;
-        j = $urandom_range(0, i);
-        t = order[k][i];
-        order[k][i] = order[k][j];
-        order[k][j] = t;
+      // completion order, a random permutation, or in the full-rate job even
+      // indices before odd ones so that finishes meet the bank being read
+      if (job == FULL_RATE_JOB && k > 0) begin
+        for (int i = 0; i < nrec[k]; i++)
+        order[k][i] = (i < (nrec[k] + 1) / 2) ? 2 * i : 2 * (i - (nrec[k] + 1) / 2) + 1;
+      end else begin
+        for (int i = nrec[k] - 1; i > 0; i--) begin
+          int j, t;
+          j = $urandom_range(0, i);
+          t = order[k][i];
+          order[k][i] = order[k][j];
+          order[k][j] = t;
+        end
       end
       order_len[k] = nrec[k];
       order_pos[k] = 0;
@@ -330,6 +376,13 @@ module tb_results;
     endcase
     if (job == 1) ready_mode = 0;
     if (job == 5) ready_mode = 3;
+    if (job == FULL_RATE_JOB) ready_mode = 4;
+
+    // Bursts of up to four finishes, as four contexts give, or a percentage
+    // of cycles, which can be one finish every cycle
+    rate_mode  = (job == FULL_RATE_JOB || $urandom_range(0, 2) == 0) ? R_BURST : R_PERCENT;
+    burst_left = 0;
+    gap_left   = 0;
     case ($urandom_range(
         0, 2
     ))
@@ -360,6 +413,9 @@ module tb_results;
       0: return 1'b1;
       1: return $urandom_range(0, 99) < 70;
       2: return $urandom_range(0, 99) < 30;
+      // held low until the first CTU and part of the second have finished,
+      // then always ready, so the stream runs back to back under finishes
+      4: return alloc_k > 1 && written_count(0) == nrec[0] && written_count(1) >= 16;
       default: begin
         // long stalls alternating with open runs
         if (stall_run > 0) begin
@@ -396,6 +452,21 @@ module tb_results;
     return 1'b0;
   endfunction
 
+  function automatic bit finish_now();
+    if (rate_mode == R_PERCENT) return $urandom_range(0, 99) < write_pct;
+    if (burst_left > 0) begin
+      burst_left--;
+      return 1'b1;
+    end
+    if (gap_left > 0) begin
+      gap_left--;
+      return 1'b0;
+    end
+    burst_left = (job_now == FULL_RATE_JOB) ? 3 : $urandom_range(0, 3);
+    gap_left   = (job_now == FULL_RATE_JOB) ? 8 : $urandom_range(8, 16);
+    return 1'b1;
+  endfunction
+
   task automatic drive_inputs();
     // requests accepted at the last edge fall now
     if (ctu_taken || clear_taken) ctu_valid = 1'b0;
@@ -428,9 +499,11 @@ module tb_results;
         end
 
         // one completion of a held CTU
-        if ($urandom_range(0, 99) < write_pct) begin
+        if (finish_now()) begin
           int k;
           k = (alloc_k - exp_k > 1 && $urandom_range(0, 1) != 0) ? exp_k + 1 : exp_k;
+          if (job_now == FULL_RATE_JOB)
+            k = (order_pos[exp_k] < order_len[exp_k]) ? exp_k : exp_k + 1;
           if (k < alloc_k && order_pos[k] < order_len[k]) begin
             int i;
             i            = order[k][order_pos[k]];
@@ -490,6 +563,41 @@ module tb_results;
     end
     taken = m_axis_tvalid && m_axis_tready;
     if (trl_sent !== (taken && m_axis_tlast)) fail("trl_sent differs from trailer acceptance");
+
+    // Stream bubble: no beat although the next record in order finished
+    // long enough ago
+    if (!m_axis_tvalid && exp_k < alloc_k && written[exp_k][exp_i] &&
+        cycle - finished_at[exp_k][exp_i] >= BUBBLE_LAT) begin
+      if (rate_mode == R_BURST) begin
+        bubbles_burst++;
+        fail(
+            $sformatf(
+            "no beat, record %0d.%0d finished at cycle %0d", exp_k, exp_i, finished_at[exp_k][exp_i]
+            ));
+      end else begin
+        bubbles_percent++;
+      end
+    end
+
+    // Back-to-back record beats and the finishes that meet them
+    if (taken && !m_axis_tlast) begin
+      beat_run++;
+      if (beat_run > longest_run) longest_run = beat_run;
+      if (done_valid) begin
+        finishes_in_run++;
+        if (((first_seq[done_k] + done_i) % 2) == ((first_seq[exp_k] + exp_i) % 2))
+          finishes_on_read_bank++;
+      end
+      if (ready_mode == 4 && beat_run > full_rate_run) begin
+        full_rate_run       = beat_run;
+        full_rate_finishes  = finishes_in_run;
+        full_rate_read_bank = finishes_on_read_bank;
+      end
+    end else begin
+      beat_run = 0;
+      finishes_in_run = 0;
+      finishes_on_read_bank = 0;
+    end
     if (m_axis_tvalid && !m_axis_tready) stalls++;
     stall_prev = m_axis_tvalid && !m_axis_tready;
     data_prev  = m_axis_tdata;
@@ -545,6 +653,7 @@ module tb_results;
     // completion
     if (done_valid) begin
       written[done_k][done_i] = 1'b1;
+      finished_at[done_k][done_i] = cycle;
       order_pos[done_k]++;
       last_progress = cycle;
     end
@@ -719,7 +828,14 @@ module tb_results;
         "tb_results: %0d cycles blocked on two held halves, %0d records dropped after gaps, %0d empty aborts, %0d CTUs of 128, %0d stalled cycles, %0d resets",
         blocked_full, dropped_records, zero_count_aborts, nrec_128, stalls, resets);
 
+    $display(
+        "tb_results: longest beat run %0d, full-rate job run %0d with %0d finishes, %0d aimed at the bank under read, %0d bubbles at one finish per cycle",
+        longest_run, full_rate_run, full_rate_finishes, full_rate_read_bank, bubbles_percent);
+
     if (blocked_full == 0) fail("allocation never blocked on two held halves");
+    if (full_rate_run < DEPTH) fail("full-rate job did not stream a whole CTU back to back");
+    if (full_rate_finishes < 30) fail("too few finishes during the full-rate run");
+    if (full_rate_read_bank == 0) fail("no finish aimed at the bank under read in the run");
     if (dropped_records == 0) fail("no record was dropped after a gap");
     if (zero_count_aborts == 0) fail("no abort with zero records");
     for (int s = 0; s < 4; s++)
