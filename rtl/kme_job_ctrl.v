@@ -145,6 +145,8 @@ module kme_job_ctrl (
   reg                        drain_error_next;
   reg                        abort_pend_reg;
   reg                        abort_pend_next;
+  reg  [                1:0] abort_scope_reg;
+  reg  [                1:0] abort_scope_next;
 
   reg                        ev_done_reg;
   reg                        ev_done_next;
@@ -173,6 +175,9 @@ module kme_job_ctrl (
   wire                       sent;
   wire                       done_ok;
   wire                       units_idle;
+  wire [                1:0] held_scope;
+  wire [                1:0] pend_scope;
+  wire                       held_void;
 
   assign trl_fire   = trl_valid_reg & trl_ready;
   assign sent       = trl_sent & (trl_wait_reg | trl_fire);
@@ -180,6 +185,13 @@ module kme_job_ctrl (
   // from the last job is ignored in that cycle.
   assign done_ok    = search_done & fetch_idle & ~fetch_err_valid & ~clear_reg;
   assign units_idle = fetch_idle & search_idle;
+
+  // A held abort owns the jobs queued at its acceptance behind those that the
+  // drain under way flushes. Jobs pushed later are not its own, so they start
+  // once the trailers are sent.
+  assign held_scope = level_reg - flush_left_reg;
+  assign pend_scope = abort_req ? level_reg : abort_scope_reg;
+  assign held_void  = abort_pend_reg & (abort_scope_reg == LEVEL_EMPTY) & ~abort_req;
 
   always @(*) begin
     state_next       = state_reg;
@@ -194,6 +206,7 @@ module kme_job_ctrl (
     flush_left_next  = flush_left_reg;
     drain_error_next = drain_error_reg;
     abort_pend_next  = abort_pend_reg;
+    abort_scope_next = abort_scope_reg;
     ev_done_next     = 1'b0;
     ev_error_next    = 1'b0;
     ev_aborted_next  = 1'b0;
@@ -221,10 +234,11 @@ module kme_job_ctrl (
     case (state_reg)
       ST_IDLE: begin
         if (abort_req | abort_pend_reg) begin
-          abort_pend_next = 1'b0;
-          if (level_reg != LEVEL_EMPTY) begin
+          abort_pend_next  = 1'b0;
+          abort_scope_next = LEVEL_EMPTY;
+          if (pend_scope != LEVEL_EMPTY) begin
             state_next       = ST_FLUSH;
-            flush_left_next  = level_reg;
+            flush_left_next  = pend_scope;
             drain_error_next = 1'b0;
           end else begin
             ev_aborted_next = 1'b1;
@@ -257,17 +271,19 @@ module kme_job_ctrl (
           ev_err_resp_next = fetch_err_resp;
           ev_err_tag_next  = active_tag;
         end else if (done_ok) begin
-          state_next      = ST_DONE;
-          abort_pend_next = abort_req;
-          trl_valid_next  = 1'b1;
-          trl_tag_next    = active_tag;
-          trl_status_next = `KME_ST_DONE;
+          state_next       = ST_DONE;
+          abort_pend_next  = abort_req;
+          abort_scope_next = abort_req ? level_reg : LEVEL_EMPTY;
+          trl_valid_next   = 1'b1;
+          trl_tag_next     = active_tag;
+          trl_status_next  = `KME_ST_DONE;
         end
       end
 
       ST_DONE: begin
         if (abort_req) begin
-          abort_pend_next = 1'b1;
+          abort_pend_next  = 1'b1;
+          abort_scope_next = level_reg;
         end
         if (sent) begin
           state_next   = ST_IDLE;
@@ -277,7 +293,8 @@ module kme_job_ctrl (
 
       ST_DRAIN: begin
         if (abort_req) begin
-          abort_pend_next = 1'b1;
+          abort_pend_next  = 1'b1;
+          abort_scope_next = held_scope;
         end
         if (units_idle) begin
           state_next      = ST_STOP_TRL;
@@ -289,7 +306,8 @@ module kme_job_ctrl (
 
       ST_STOP_TRL: begin
         if (abort_req) begin
-          abort_pend_next = 1'b1;
+          abort_pend_next  = 1'b1;
+          abort_scope_next = held_scope;
         end
         if (sent) begin
           ev_error_next = drain_error_reg;
@@ -305,7 +323,8 @@ module kme_job_ctrl (
       // One flushed trailer per job queued at the acceptance, from the head.
       ST_FLUSH: begin
         if (abort_req) begin
-          abort_pend_next = 1'b1;
+          abort_pend_next  = 1'b1;
+          abort_scope_next = held_scope;
         end
         if (~trl_valid_reg & ~trl_wait_reg) begin
           trl_valid_next  = 1'b1;
@@ -326,6 +345,13 @@ module kme_job_ctrl (
         state_next = ST_IDLE;
       end
     endcase
+
+    // A held abort that owns no queued job acts as the trailers end, so a job
+    // submitted after it starts as after any other trailer.
+    if ((state_reg != ST_IDLE) & (state_next == ST_IDLE) & held_void) begin
+      abort_pend_next = 1'b0;
+      ev_aborted_next = 1'b1;
+    end
   end
 
   always @(posedge clk) begin
@@ -343,6 +369,7 @@ module kme_job_ctrl (
       flush_left_reg  <= LEVEL_EMPTY;
       drain_error_reg <= 1'b0;
       abort_pend_reg  <= 1'b0;
+      abort_scope_reg <= LEVEL_EMPTY;
       ev_done_reg     <= 1'b0;
       ev_error_reg    <= 1'b0;
       ev_aborted_reg  <= 1'b0;
@@ -367,6 +394,7 @@ module kme_job_ctrl (
       flush_left_reg  <= flush_left_next;
       drain_error_reg <= drain_error_next;
       abort_pend_reg  <= abort_pend_next;
+      abort_scope_reg <= abort_scope_next;
       ev_done_reg     <= ev_done_next;
       ev_error_reg    <= ev_error_next;
       ev_aborted_reg  <= ev_aborted_next;

@@ -277,9 +277,8 @@ module kme_regs (
       (~coloc | (frd_base_reg[4:0] == 5'd0)) & (~field_wr | (fwr_base_reg[4:0] == 5'd0)) &
       (field_pitch_reg[4:0] == 5'd0) & (field_pitch_reg >= field_pitch_min));
 
-  // Features not built yet fail the check.
-  assign feature_ok = (mode_reg[`KME_MODE_BLOCK] == `KME_BLK_16) & ~two_ref & ~ten_bit &
-      ~mode_reg[`KME_MODE_SPATIAL] & ~coloc & ~field_wr & (early_reg == {`KME_COST_W{1'b0}});
+  // Block sizes other than 16x16 are not built yet, so they fail the check.
+  assign feature_ok = mode_reg[`KME_MODE_BLOCK] == `KME_BLK_16;
 
   assign cfg_ok = size_ok & range_ok & align_ok & pitch_ok & field_ok & feature_ok;
   assign queue_full = queue_level == LEVEL_FULL;

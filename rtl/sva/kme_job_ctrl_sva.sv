@@ -30,7 +30,9 @@ module kme_job_ctrl_sva (
     input wire                      ev_done,
     input wire                      ev_error,
     input wire                      ev_job_end,
-    input wire [               1:0] flush_left_reg
+    input wire [               1:0] flush_left_reg,
+    input wire                      abort_pend_reg,
+    input wire [               1:0] abort_scope_reg
 );
 
   // Properties that span a clock edge skip the first cycle after reset,
@@ -65,17 +67,40 @@ module kme_job_ctrl_sva (
   a_flush_queued :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) flush_left_reg <= queue_level);
 
+  // A held abort owns only queued jobs behind those of the drain under way.
+  a_held_scope :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      abort_pend_reg |-> {1'b0, abort_scope_reg} + {1'b0, flush_left_reg} <= {1'b0, queue_level})
+  else $error("held abort owns more jobs than are queued");
+
+  a_scope_clear :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      !abort_pend_reg |-> abort_scope_reg == 2'd0)
+  else $error("abort scope left over without a held abort");
+
+  // While an abort is held the queue head never starts.
+  a_no_start_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      abort_pend_reg && queue_level != 2'd0 && abort_scope_reg != 2'd0 |=> !job_clear)
+  else $error("job started while a held abort owns queued jobs");
+
   // ---------------------------------------------------------------------------
   // Running job
   // ---------------------------------------------------------------------------
   a_clear_from_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) job_clear |-> $past(!sts_busy) && sts_busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) job_clear |-> $past(
+      !sts_busy
+  ) && sts_busy);
 
   a_clear_pulse :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) job_clear |=> !job_clear);
 
   a_active_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) $past(rst_n) && !job_clear |-> $stable(job_active));
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) $past(
+      rst_n
+  ) && !job_clear |-> $stable(
+      job_active
+  ));
 
   a_stop_rise :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) $rose(
@@ -85,7 +110,9 @@ module kme_job_ctrl_sva (
   ));
 
   a_stop_fall :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) $fell(job_stop) |-> job_clear);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) $fell(
+      job_stop
+  ) |-> job_clear);
 
   a_draining_busy :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) sts_draining |-> sts_busy);

@@ -250,6 +250,58 @@ module tb_job_ctrl;
   end
 
   // ---------------------------------------------------------------------------
+  // Abort and error scope
+  // ---------------------------------------------------------------------------
+  // Every job queued in the cycle that an abort or error is accepted ends
+  // flushed, and every job queued later starts. An error is seen one cycle
+  // after its acceptance, so the queue of the cycle before is kept.
+  int          queued_tags       [$];
+  int          prior_queue       [$];
+  bit          owned             [int];
+  int          scope_flushed = 0;
+  int          scope_started = 0;
+  logic [15:0] sent_tag;
+  logic [ 1:0] sent_status;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queued_tags.delete();
+      prior_queue.delete();
+    end else begin
+      if (job_clear) begin
+        int tag;
+        tag = int'(job_active[`KME_J_TAG]);
+        if (queued_tags.size() == 0 || queued_tags[0] != tag) begin
+          fail($sformatf("job %0h started out of queue order", tag));
+        end else begin
+          void'(queued_tags.pop_front());
+        end
+        if (owned.exists(tag)) fail($sformatf("job %0h started although an abort owned it", tag));
+        scope_started++;
+      end
+      if (ev_err_capture) foreach (prior_queue[i]) owned[prior_queue[i]] = 1;
+      if (abort_req) foreach (queued_tags[i]) owned[queued_tags[i]] = 1;
+      prior_queue = queued_tags;
+      if (trl_valid && trl_ready) begin
+        sent_tag    = trl_tag;
+        sent_status = trl_status;
+      end
+      if (trl_sent && sent_status == FLUSHED) begin
+        if (queued_tags.size() == 0 || queued_tags[0] != int'(sent_tag)) begin
+          fail($sformatf("flushed job %0h is not the queue head", sent_tag));
+        end else begin
+          void'(queued_tags.pop_front());
+        end
+        if (!owned.exists(int'(sent_tag))) begin
+          fail($sformatf("job %0h flushed although no abort or error owned it", sent_tag));
+        end
+        scope_flushed++;
+      end
+      if (job_push) queued_tags.push_back(int'(job_push_data[`KME_J_TAG]));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Results stub
   // ---------------------------------------------------------------------------
   int trl_ready_percent = 50;
@@ -692,9 +744,9 @@ module tb_job_ctrl;
     wait_quiet();
     expect_log("SC1 TC1:2 EC1:2 TC2:3 EC2:3 A TC3:3 EC3:3 A");
 
-    // The held abort flushes what is queued when the error drain ends,
-    // including a job submitted after the abort.
-    begin_case("abort while an error trailer is pending");
+    // F2 belongs to the error drain, so the held abort owns no job, and F3,
+    // submitted after it, starts once the flushed trailer is sent.
+    begin_case("abort while an error trailer is pending, then submit");
     push(16'hF1);
     wait_start(16'hF1);
     push(16'hF2);
@@ -707,8 +759,116 @@ module tb_job_ctrl;
     push(16'hF3);
     idle_cycles(2);
     trl_ready_percent = 50;
+    wait_start(16'hF3);
+    complete();
     wait_quiet();
-    expect_log("SF1 CF1@4000/3/2 TF1:1 EF1:1 R TF2:3 EF2:3 TF3:3 EF3:3 A");
+    expect_log("SF1 CF1@4000/3/2 TF1:1 EF1:1 R TF2:3 EF2:3 A SF3 TF3:0 EF3:0 D");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Abort scope fixed at acceptance
+  // ---------------------------------------------------------------------------
+  task automatic case_abort_scope();
+    begin_case("done trailer stalled, abort, then submit");
+    trl_ready_percent = 0;
+    push(16'h111);
+    wait_start(16'h111);
+    complete();
+    idle_cycles(4);
+    if (!trl_valid) fail("done trailer not offered");
+    abort();
+    push(16'h113);
+    idle_cycles(6);
+    if (job_clear || queue_level != 2'd1) fail("submitted job left the queue before the trailer");
+    trl_ready_percent = 50;
+    wait_start(16'h113);
+    complete();
+    wait_quiet();
+    expect_log("S111 T111:0 E111:0 D A S113 T113:0 E113:0 D");
+
+    begin_case("done trailer stalled with one queued, abort, then submit");
+    trl_ready_percent = 0;
+    push(16'h121);
+    wait_start(16'h121);
+    push(16'h122);
+    complete();
+    idle_cycles(3);
+    abort();
+    idle_cycles(2);
+    push(16'h123);
+    idle_cycles(4);
+    trl_ready_percent = 50;
+    wait_start(16'h123);
+    complete();
+    wait_quiet();
+    expect_log("S121 T121:0 E121:0 D T122:3 E122:3 A S123 T123:0 E123:0 D");
+
+    begin_case("abort held during a drain, then submit");
+    push(16'h131);
+    wait_start(16'h131);
+    abort();
+    idle_cycles(2);
+    push(16'h133);
+    idle_cycles(2);
+    abort();
+    push(16'h134);
+    idle_cycles(3);
+    if (!sts_draining || queue_level != 2'd2) fail("drain state with the held abort");
+    units_idle();
+    wait_start(16'h134);
+    complete();
+    wait_quiet();
+    expect_log("S131 T131:2 E131:2 A T133:3 E133:3 A S134 T134:0 E134:0 D");
+
+    begin_case("abort held during a stalled drain trailer, then submit");
+    trl_ready_percent = 0;
+    push(16'h141);
+    wait_start(16'h141);
+    push(16'h142);
+    abort();
+    units_idle();
+    idle_cycles(3);
+    push(16'h143);
+    abort();
+    idle_cycles(3);
+    trl_ready_percent = 50;
+    while (queue_level == 2'd2) @(posedge clk);
+    push(16'h145);
+    wait_start(16'h145);
+    complete();
+    wait_quiet();
+    expect_log("S141 T141:2 E141:2 T142:3 E142:3 A T143:3 E143:3 A S145 T145:0 E145:0 D");
+
+    begin_case("error, then submit");
+    push(16'h151);
+    wait_start(16'h151);
+    push(16'h152);
+    idle_cycles(2);
+    fetch_error(40'h00_0000_5000, 3'd4, 2'd2);
+    push(16'h153);
+    idle_cycles(3);
+    units_idle();
+    wait_start(16'h153);
+    complete();
+    wait_quiet();
+    expect_log("S151 C151@5000/4/2 T151:1 E151:1 R T152:3 E152:3 S153 T153:0 E153:0 D");
+
+    begin_case("error with a stalled trailer, submit, then abort");
+    trl_ready_percent = 0;
+    push(16'h161);
+    wait_start(16'h161);
+    fetch_error(40'h00_0000_6000, 3'd0, 2'd3);
+    push(16'h162);
+    units_idle();
+    idle_cycles(3);
+    abort();
+    push(16'h163);
+    idle_cycles(3);
+    trl_ready_percent = 50;
+    wait_start(16'h163);
+    complete();
+    wait_quiet();
+    expect_log("S161 C161@6000/0/3 T161:1 E161:1 R T162:3 E162:3 A S163 T163:0 E163:0 D");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -737,7 +897,8 @@ module tb_job_ctrl;
   // ---------------------------------------------------------------------------
   // Random jobs, aborts and errors
   // ---------------------------------------------------------------------------
-  task automatic random_soak(input int cycles);
+  task automatic random_soak(input int cycles, input int abort_period, input int ready_low,
+                             input logic [15:0] first_tag);
     bit pushed_last;
     logic [15:0] tag;
     int done_before, error_before, aborted_before, flushed_before;
@@ -749,12 +910,12 @@ module tb_job_ctrl;
     order_check = 1;
     expect_order.delete();
     pushed_last = 0;
-    tag = 16'h1000;
+    tag = first_tag;
     for (int i = 0; i < cycles; i++) begin
       bit do_push;
       do_push = !pushed_last && queue_level < 2 && $urandom_range(59, 0) == 0;
       job_push <= do_push;
-      abort_req <= ($urandom_range(1499, 0) == 0);
+      abort_req <= ($urandom_range(abort_period - 1, 0) == 0);
       fetch_err_valid <= job_clear ? 1'b0 : (sts_busy && !job_stop && $urandom_range(1999, 0) == 0);
       fetch_err_addr <= {8'($urandom), 32'($urandom)};
       fetch_err_src <= 3'($urandom_range(4, 0));
@@ -771,7 +932,7 @@ module tb_job_ctrl;
         tag++;
       end
       pushed_last = do_push;
-      trl_ready_percent = (i % 2000 < 1000) ? 70 : 20;
+      trl_ready_percent = (i % 2000 < 1000) ? 70 : ready_low;
       ctu_ready_percent = (i % 3000 < 1500) ? 80 : 30;
       @(posedge clk);
     end
@@ -783,7 +944,7 @@ module tb_job_ctrl;
       fail($sformatf("%0d jobs without a trailer", expect_order.size()));
     if (done_events != done_trailers) fail("ev_done count differs from done trailers");
     if (error_events != error_trailers) fail("ev_error count differs from error trailers");
-    $display("random: %0d jobs, %0d done, %0d error, %0d aborted, %0d flushed", tag - 16'h1000,
+    $display("random: %0d jobs, %0d done, %0d error, %0d aborted, %0d flushed", tag - first_tag,
              done_trailers - done_before, error_trailers - error_before,
              aborted_trailers - aborted_before, flushed_total - flushed_before);
     order_check = 0;
@@ -806,6 +967,7 @@ module tb_job_ctrl;
     case_abort_at_completion();
     case_abort_and_error();
     case_abort_idle();
+    case_abort_scope();
 
     auto_mode = 1;
     ctu_ready_percent = 50;
@@ -818,8 +980,12 @@ module tb_job_ctrl;
     ctu_ready_percent = 10;
     case_walk(1928, 1080, 16'hD6);
 
-    random_soak(60000);
+    random_soak(60000, 1500, 20, 16'h1000);
+
+    // Frequent aborts against a slow stream, so that many are held
+    random_soak(40000, 200, 3, 16'h4000);
     idle_cycles(5);
+    $display("scope: %0d jobs started, %0d flushed, all as owned", scope_started, scope_flushed);
     finish_test();
   end
 

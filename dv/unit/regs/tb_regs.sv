@@ -335,7 +335,7 @@ module tb_regs;
       if (field_wr && fwr % 32 != 0) ok = 0;
       if (field_pitch % 32 != 0 || field_pitch < 8 * ((width + 15) / 16)) ok = 0;
     end
-    if (block != 1 || two_ref || ten_bit || spatial || coloc || field_wr || early != 0) ok = 0;
+    if (block != 1) ok = 0;
     return ok;
   endfunction
 
@@ -1115,25 +1115,70 @@ module tb_regs;
     try_rule(A_MODE, 32'h0, 32'h1, 0, "BLOCK 8x8");
     try_rule(A_MODE, 32'h2, 32'h1, 0, "BLOCK 32x32");
     try_rule(A_MODE, 32'h3, 32'h1, 0, "BLOCK 64x64");
-    try_rule(A_MODE, 32'h11, 32'h1, 0, "SPATIAL");
 
-    // Features whose own rules are met, so that only the feature fails
+    // Features, each passing with its own rules met and failing on them
+    try_rule(A_MODE, 32'h11, 32'h1, 1, "SPATIAL");
+    try_rule(A_EARLY, 32'h1, 32'h0, 1, "EARLY 1");
+    try_rule(A_EARLY, 32'h007F_FFFF, 32'h0, 1, "EARLY all ones");
+    try_rule(A_MODE, 32'h5, 32'h1, 0, "TWO_REF, REF1_BASE not multiple of 128");
     write_word(A_REF1_LO, 32'h0000_0080);
-    try_rule(A_MODE, 32'h5, 32'h1, 0, "TWO_REF");
+    try_rule(A_MODE, 32'h5, 32'h1, 1, "TWO_REF");
     write_word(A_REF1_LO, 32'h0000_0033);
+    try_rule(A_MODE, 32'h9, 32'h1, 0, "TEN_BIT, pitch below two bytes per sample");
     write_word(A_PITCH, 32'd3840);
-    try_rule(A_MODE, 32'h9, 32'h1, 0, "TEN_BIT");
+    try_rule(A_MODE, 32'h9, 32'h1, 1, "TEN_BIT");
+    write_word(A_PITCH, 32'd3712);
+    try_rule(A_MODE, 32'h9, 32'h1, 0, "TEN_BIT, pitch 3712");
     write_word(A_PITCH, 32'd1920);
+
+    try_rule(A_MODE, 32'h21, 32'h1, 0, "COLOC, FRD_BASE not multiple of 32");
+    try_rule(A_MODE, 32'h41, 32'h1, 0, "FIELD_WR, FWR_BASE not multiple of 32");
     write_word(A_FRD_LO, 32'h0000_0020);
-    write_word(A_FWR_LO, 32'h0000_0040);
     write_word(A_FPITCH, 32'd960);
-    try_rule(A_MODE, 32'h21, 32'h1, 0, "COLOC");
-    try_rule(A_MODE, 32'h41, 32'h1, 0, "FIELD_WR");
+    try_rule(A_MODE, 32'h21, 32'h1, 1, "COLOC, FWR_BASE unchecked");
+    try_rule(A_MODE, 32'h41, 32'h1, 0, "FIELD_WR, FRD_BASE aligned only");
+    write_word(A_FWR_LO, 32'h0000_0040);
+    write_word(A_FRD_LO, 32'h0000_0004);
+    try_rule(A_MODE, 32'h41, 32'h1, 1, "FIELD_WR, FRD_BASE unchecked");
+    try_rule(A_MODE, 32'h21, 32'h1, 0, "COLOC, FRD_BASE not multiple of 32 again");
+    write_word(A_FRD_LO, 32'h0000_0020);
+    write_word(A_MODE, 32'h61);
+    try_rule(A_FPITCH, 32'd944, 32'd960, 0, "field pitch not multiple of 32");
+    try_rule(A_FPITCH, 32'd928, 32'd960, 0, "field pitch below 8 per unit");
+    try_rule(A_FPITCH, 32'd65504, 32'd960, 1, "field pitch 65504");
+    write_word(A_PITCH, 32'd2048);
+    try_rule(A_SIZE, {4'd0, 12'd1080, 3'd0, 13'd1928}, size_word, 0, "width 1928, field pitch 960");
+    write_word(A_FPITCH, 32'd992);
+    try_rule(A_SIZE, {4'd0, 12'd1080, 3'd0, 13'd1928}, size_word, 1, "width 1928, field pitch 992");
+    write_word(A_FPITCH, 32'd960);
+    write_word(A_PITCH, 32'd1920);
+
+    // Every feature in one job, with the captured entry checked
+    write_word(A_REF1_LO, 32'h0000_0180);
+    write_word(A_PITCH, 32'd3840);
+    write_word(A_EARLY, 32'h0012_3456);
+    write_word(A_MODE, 32'h7D);
+    submit_expect(1, 5'h00, "all features");
+    begin
+      logic [`KME_JOB_W-1:0] entry;
+      entry = last_push_data;
+      if (entry[`KME_J_TWO_REF] !== 1'b1 || entry[`KME_J_TEN_BIT] !== 1'b1 ||
+          entry[`KME_J_SPATIAL] !== 1'b1 || entry[`KME_J_COLOC] !== 1'b1 ||
+          entry[`KME_J_FIELD_WR] !== 1'b1)
+        fail("entry feature bits");
+      if (entry[`KME_J_EARLY] !== 23'h12_3456) fail("entry EARLY");
+      if (entry[`KME_J_REF1_BASE] !== 40'hF1_0000_0180) fail("entry REF1_BASE");
+      if (entry[`KME_J_FIELD_PITCH] !== 16'd960) fail("entry FIELD_PITCH");
+    end
+    try_rule(A_MODE, 32'h7C, 32'h7D, 0, "all features, BLOCK 8x8");
+    try_rule(A_MODE, 32'h7E, 32'h7D, 0, "all features, BLOCK 32x32");
+    write_word(A_MODE, 32'h1);
+    write_word(A_EARLY, 32'd0);
+    write_word(A_PITCH, 32'd1920);
+    write_word(A_REF1_LO, 32'h0000_0033);
     write_word(A_FRD_LO, 32'h0000_0004);
     write_word(A_FWR_LO, 32'h0000_0008);
     write_word(A_FPITCH, 32'h0000_0003);
-    try_rule(A_EARLY, 32'h1, 32'h0, 0, "EARLY 1");
-    try_rule(A_EARLY, 32'h0040_0000, 32'h0, 0, "EARLY bit 22");
 
     // Boundaries that pass and unused fields that are not checked
     try_rule(A_SIZE, {4'd0, 12'd64, 3'd0, 13'd64}, size_word, 1, "64x64");
