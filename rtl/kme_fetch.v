@@ -1,5 +1,5 @@
 // =============================================================================
-// kme_fetch.v : AXI4 read engine for stripes and current CTUs
+// kme_fetch.v : AXI4 engine for stripes, current CTUs and fields
 // =============================================================================
 `include "kme_defs.vh"
 
@@ -10,20 +10,22 @@ module kme_fetch (
     input wire job_stop,
 
     // Job parameters
-                       input wire [ `KME_AXI_ADDR_W-1:0] prm_cur_base,
-                       input wire [ `KME_AXI_ADDR_W-1:0] prm_ref0_base,
-                       input wire [ `KME_AXI_ADDR_W-1:0] prm_ref1_base,
-                       input wire [                15:0] prm_pitch,
-                       input wire [    `KME_WIDTH_W-1:0] prm_width,
-                       input wire [   `KME_HEIGHT_W-1:0] prm_height,
-                       input wire [       `KME_RX_W-1:0] prm_range_x,
-                       input wire [       `KME_RY_W-1:0] prm_range_y,
-                       input wire                        prm_two_ref,
-    // The 10-bit layout is refused at submit, so only the 8-bit one is built
-    // verilator lint_off UNUSEDSIGNAL
-    (* maybe_unused *) input wire                        prm_ten_bit,
-    // verilator lint_on UNUSEDSIGNAL
-                       input wire [`KME_AXI_LIMIT_W-1:0] prm_rd_limit,
+    input wire [ `KME_AXI_ADDR_W-1:0] prm_cur_base,
+    input wire [ `KME_AXI_ADDR_W-1:0] prm_ref0_base,
+    input wire [ `KME_AXI_ADDR_W-1:0] prm_ref1_base,
+    input wire [                15:0] prm_pitch,
+    input wire [    `KME_WIDTH_W-1:0] prm_width,
+    input wire [   `KME_HEIGHT_W-1:0] prm_height,
+    input wire [       `KME_RX_W-1:0] prm_range_x,
+    input wire [       `KME_RY_W-1:0] prm_range_y,
+    input wire                        prm_two_ref,
+    input wire                        prm_ten_bit,
+    input wire [`KME_AXI_LIMIT_W-1:0] prm_rd_limit,
+    input wire [ `KME_AXI_ADDR_W-1:0] prm_frd_base,
+    input wire [ `KME_AXI_ADDR_W-1:0] prm_fwr_base,
+    input wire [                15:0] prm_field_pitch,
+    input wire                        prm_coloc,
+    input wire                        prm_field_wr,
 
     // Search progress
     input wire row_release,
@@ -46,6 +48,31 @@ module kme_fetch (
     input  wire                       m_axi_rlast,
     input  wire                       m_axi_rvalid,
     output wire                       m_axi_rready,
+
+    // AXI4 write channels
+                       output wire [  `KME_AXI_ID_W-1:0] m_axi_awid,
+                       output wire [`KME_AXI_ADDR_W-1:0] m_axi_awaddr,
+                       output wire [                7:0] m_axi_awlen,
+                       output wire [                2:0] m_axi_awsize,
+                       output wire [                1:0] m_axi_awburst,
+                       output wire                       m_axi_awlock,
+                       output wire [                3:0] m_axi_awcache,
+                       output wire [                2:0] m_axi_awprot,
+                       output wire [                3:0] m_axi_awqos,
+                       output wire                       m_axi_awvalid,
+                       input  wire                       m_axi_awready,
+                       output wire [`KME_AXI_DATA_W-1:0] m_axi_wdata,
+                       output wire [`KME_AXI_STRB_W-1:0] m_axi_wstrb,
+                       output wire                       m_axi_wlast,
+                       output wire                       m_axi_wvalid,
+                       input  wire                       m_axi_wready,
+    // B responses carry AWID 0, so the ID is not looked at
+    // verilator lint_off UNUSEDSIGNAL
+    (* maybe_unused *) input  wire [  `KME_AXI_ID_W-1:0] m_axi_bid,
+    // verilator lint_on UNUSEDSIGNAL
+                       input  wire [                1:0] m_axi_bresp,
+                       input  wire                       m_axi_bvalid,
+                       output wire                       m_axi_bready,
 
     // Reference 0 window
     output wire                       win0_wr_valid,
@@ -91,6 +118,21 @@ module kme_fetch (
     output wire [               1:0] cb_fill_slot,
     input  wire [               3:0] cb_slot_full,
 
+    // Co-located field rows to the predictors
+    output wire                       cl_wr_valid,
+    output wire [                1:0] cl_wr_slot,
+    output wire [                1:0] cl_wr_urow,
+    output wire [`KME_AXI_DATA_W-1:0] cl_wr_data,
+
+    // Field beats from the predictors
+    input  wire                       fw_valid,
+    output wire                       fw_ready,
+    input  wire [ `KME_CTU_IDX_W-1:0] fw_col,
+    input  wire [ `KME_CTU_IDX_W-1:0] fw_row,
+    input  wire [                1:0] fw_urow,
+    input  wire [`KME_AXI_STRB_W-1:0] fw_strb,
+    input  wire [`KME_AXI_DATA_W-1:0] fw_data,
+
     // Status
     output wire                       err_valid,
     output wire [`KME_AXI_ADDR_W-1:0] err_addr,
@@ -103,19 +145,21 @@ module kme_fetch (
   // Descriptor layout
   // ---------------------------------------------------------------------------
   localparam ADDR_W = `KME_AXI_ADDR_W;
-  localparam DESC_W = 45;
+  localparam DESC_W = 39;
   localparam D_EDGE = 0;
-  localparam D_LIM1 = 5;
-  localparam D_LIM0 = 11;
-  localparam D_DOUBLE = 17;
-  localparam D_SLOT = 18;
-  localparam D_WORD = 20;
-  localparam D_COUNT = 29;
-  localparam D_ROW = 36;
-  localparam D_DEST = 43;
+  localparam D_LIM = 5;
+  localparam D_FILL = 11;
+  localparam D_SLOT = 12;
+  localparam D_WORD = 14;
+  localparam D_COUNT = 23;
+  localparam D_ROW = 30;
+  localparam D_DEST = 37;
   localparam [1:0] DEST_WIN0 = 2'd0;
   localparam [1:0] DEST_WIN1 = 2'd1;
   localparam [1:0] DEST_CUR = 2'd2;
+  localparam [1:0] DEST_FIELD = 2'd3;
+  localparam FIELD_WAIT = 4;
+  localparam FIELD_CNT_W = 3;
 
   // ---------------------------------------------------------------------------
   // Job start, stop and row releases
@@ -134,10 +178,10 @@ module kme_fetch (
   reg                     rp_valid_reg;
   reg                     rp_valid_next;
 
-  wire                    err_flag;
+  reg                     err_flag_reg;
   wire                    halt;
 
-  assign halt = job_stop || err_flag;
+  assign halt = job_stop || err_flag_reg;
 
   // RY times the pitch, by shift and add over the bits of RY. Band 0 does
   // not need it, so the few cycles it takes are hidden.
@@ -198,49 +242,53 @@ module kme_fetch (
   wire [                2:0] req_valid;
   wire [                2:0] req_ready;
   wire [       ADDR_W*3-1:0] req_addr;
-  wire [                2:0] req_len;
+  wire [                5:0] req_len;
   wire [       DESC_W*3-1:0] req_desc;
 
-  wire [                2:0] done_valid;
+  wire [                3:0] done_valid;
   wire [                1:0] done_slot;
 
+  wire                       cur_field;
   wire [                5:0] cur_row;
   wire [                1:0] cur_slot;
-  wire [                5:0] cur_lim0;
-  wire [                5:0] cur_lim1;
+  wire [                5:0] cur_lim;
+  wire [                1:0] cur_dest;
 
   wire [`KME_RING_ROW_W-1:0] band_row   [0:1];
   wire [`KME_RING_ROW_W-1:0] band_count [0:1];
   wire [    `KME_WORD_W-1:0] band_word  [0:1];
   wire [                1:0] band_slot  [0:1];
-  wire                       band_double[0:1];
-  wire [                5:0] band_lim0  [0:1];
-  wire [                5:0] band_lim1  [0:1];
+  wire                       band_fill  [0:1];
+  wire [                5:0] band_lim   [0:1];
   wire [                4:0] band_edge  [0:1];
 
   kme_fetch_cur u_cur (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .job_clear (job_clear),
-      .start     (start_reg),
-      .halt      (halt),
-      .prm_base  (prm_cur_base),
-      .prm_pitch (prm_pitch),
-      .prm_width (prm_width),
-      .prm_height(prm_height),
-      .slot_full (cb_slot_full),
-      .fill_done (cb_fill_done),
-      .fill_slot (cb_fill_slot),
-      .req_valid (req_valid[0]),
-      .req_ready (req_ready[0]),
-      .req_addr  (req_addr[0+:ADDR_W]),
-      .req_len   (req_len[0]),
-      .req_row   (cur_row),
-      .req_slot  (cur_slot),
-      .req_lim0  (cur_lim0),
-      .req_lim1  (cur_lim1),
-      .done_valid(done_valid[2]),
-      .done_slot (done_slot)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job_clear      (job_clear),
+      .start          (start_reg),
+      .halt           (halt),
+      .prm_base       (prm_cur_base),
+      .prm_pitch      (prm_pitch),
+      .prm_width      (prm_width),
+      .prm_height     (prm_height),
+      .prm_ten_bit    (prm_ten_bit),
+      .prm_coloc      (prm_coloc),
+      .prm_field_base (prm_frd_base),
+      .prm_field_pitch(prm_field_pitch),
+      .slot_full      (cb_slot_full),
+      .fill_done      (cb_fill_done),
+      .fill_slot      (cb_fill_slot),
+      .req_valid      (req_valid[0]),
+      .req_ready      (req_ready[0]),
+      .req_addr       (req_addr[0+:ADDR_W]),
+      .req_len        (req_len[1:0]),
+      .req_field      (cur_field),
+      .req_row        (cur_row),
+      .req_slot       (cur_slot),
+      .req_lim        (cur_lim),
+      .done_valid     (done_valid[2] || done_valid[3]),
+      .done_slot      (done_slot)
   );
 
   kme_fetch_band u_band0 (
@@ -257,6 +305,7 @@ module kme_fetch (
       .prm_range_y    (prm_range_y),
       .ry_pitch       (rp_acc_reg),
       .ry_pitch_valid (rp_valid_reg),
+      .prm_ten_bit    (prm_ten_bit),
       .row_releases   (releases_reg),
       .gd_restart     (win0_gd_restart),
       .gd_restart_band(win0_gd_restart_band),
@@ -268,14 +317,13 @@ module kme_fetch (
       .req_valid      (req_valid[1]),
       .req_ready      (req_ready[1]),
       .req_addr       (req_addr[ADDR_W+:ADDR_W]),
-      .req_len        (req_len[1]),
+      .req_len        (req_len[3:2]),
       .req_row        (band_row[0]),
       .req_count      (band_count[0]),
       .req_word       (band_word[0]),
       .req_slot       (band_slot[0]),
-      .req_double     (band_double[0]),
-      .req_lim0       (band_lim0[0]),
-      .req_lim1       (band_lim1[0]),
+      .req_fill       (band_fill[0]),
+      .req_lim        (band_lim[0]),
       .req_edge       (band_edge[0]),
       .done_valid     (done_valid[0]),
       .done_slot      (done_slot)
@@ -296,6 +344,7 @@ module kme_fetch (
       .prm_range_y    (prm_range_y),
       .ry_pitch       (rp_acc_reg),
       .ry_pitch_valid (rp_valid_reg),
+      .prm_ten_bit    (prm_ten_bit),
       .row_releases   (releases_reg),
       .gd_restart     (win1_gd_restart),
       .gd_restart_band(win1_gd_restart_band),
@@ -307,21 +356,21 @@ module kme_fetch (
       .req_valid      (req_valid[2]),
       .req_ready      (req_ready[2]),
       .req_addr       (req_addr[2*ADDR_W+:ADDR_W]),
-      .req_len        (req_len[2]),
+      .req_len        (req_len[5:4]),
       .req_row        (band_row[1]),
       .req_count      (band_count[1]),
       .req_word       (band_word[1]),
       .req_slot       (band_slot[1]),
-      .req_double     (band_double[1]),
-      .req_lim0       (band_lim0[1]),
-      .req_lim1       (band_lim1[1]),
+      .req_fill       (band_fill[1]),
+      .req_lim        (band_lim[1]),
       .req_edge       (band_edge[1]),
       .done_valid     (done_valid[1]),
       .done_slot      (done_slot)
   );
 
+  assign cur_dest = cur_field ? DEST_FIELD : DEST_CUR;
   assign req_desc[0+:DESC_W] = {
-    DEST_CUR, 1'b0, cur_row, 7'd1, {`KME_WORD_W{1'b0}}, cur_slot, 1'b0, cur_lim0, cur_lim1, 5'd0
+    cur_dest, 1'b0, cur_row, 7'd1, {`KME_WORD_W{1'b0}}, cur_slot, 1'b0, cur_lim, 5'd0
   };
   assign req_desc[DESC_W+:DESC_W] = {
     DEST_WIN0,
@@ -329,9 +378,8 @@ module kme_fetch (
     band_count[0],
     band_word[0],
     band_slot[0],
-    band_double[0],
-    band_lim0[0],
-    band_lim1[0],
+    band_fill[0],
+    band_lim[0],
     band_edge[0]
   };
   assign req_desc[2*DESC_W+:DESC_W] = {
@@ -340,9 +388,8 @@ module kme_fetch (
     band_count[1],
     band_word[1],
     band_slot[1],
-    band_double[1],
-    band_lim0[1],
-    band_lim1[1],
+    band_fill[1],
+    band_lim[1],
     band_edge[1]
   };
 
@@ -392,10 +439,8 @@ module kme_fetch (
   // ---------------------------------------------------------------------------
   // Read data and write entries
   // ---------------------------------------------------------------------------
-  wire [2:0] wr_valid;
-  wire [2:0] wr_ready;
-
-  assign wr_ready = {cb_wr_ready, win1_wr_ready, win0_wr_ready};
+  wire [                3:0] wr_valid;
+  wire [                2:0] wr_ready;
   wire [`KME_RING_ROW_W-1:0] wr_row;
   wire [`KME_RING_ROW_W-1:0] wr_count;
   wire [    `KME_WORD_W-1:0] wr_word;
@@ -403,12 +448,19 @@ module kme_fetch (
   wire [ `KME_PAIR_BITS-1:0] wr_data;
   wire [                1:0] wr_slot;
   wire                       rd_busy;
+  wire                       rd_bad_valid;
+  wire [`KME_AXI_ADDR_W-1:0] rd_bad_addr;
+  wire [     `KME_SRC_W-1:0] rd_bad_src;
+  wire [                1:0] rd_bad_resp;
+
+  assign wr_ready = {cb_wr_ready, win1_wr_ready, win0_wr_ready};
 
   kme_fetch_rd u_rd (
       .clk          (clk),
       .rst_n        (rst_n),
       .job_clear    (job_clear),
-      .job_stop     (job_stop),
+      .halt         (halt),
+      .prm_ten_bit  (prm_ten_bit),
       .r_id         (m_axi_rid),
       .r_data       (m_axi_rdata),
       .r_resp       (m_axi_rresp),
@@ -422,9 +474,8 @@ module kme_fetch (
       .tbl_count    (tbl_desc[D_COUNT+:`KME_RING_ROW_W]),
       .tbl_word     (tbl_desc[D_WORD+:`KME_WORD_W]),
       .tbl_slot     (tbl_desc[D_SLOT+:2]),
-      .tbl_double   (tbl_desc[D_DOUBLE]),
-      .tbl_lim0     (tbl_desc[D_LIM0+:6]),
-      .tbl_lim1     (tbl_desc[D_LIM1+:6]),
+      .tbl_fill     (tbl_desc[D_FILL]),
+      .tbl_lim      (tbl_desc[D_LIM+:6]),
       .tbl_edge     (tbl_desc[D_EDGE+:5]),
       .release_valid(release_valid),
       .release_id   (release_id),
@@ -438,11 +489,10 @@ module kme_fetch (
       .wr_slot      (wr_slot),
       .done_valid   (done_valid),
       .done_slot    (done_slot),
-      .err_valid    (err_valid),
-      .err_addr     (err_addr),
-      .err_src      (err_src),
-      .err_resp     (err_resp),
-      .err_flag     (err_flag),
+      .bad_valid    (rd_bad_valid),
+      .bad_addr     (rd_bad_addr),
+      .bad_src      (rd_bad_src),
+      .bad_resp     (rd_bad_resp),
       .busy         (rd_busy)
   );
 
@@ -467,6 +517,123 @@ module kme_fetch (
   assign cb_wr_en      = wr_en;
   assign cb_wr_data    = wr_data;
 
-  assign idle          = (reads_allocated == {`KME_AXI_LIMIT_W{1'b0}}) && !rd_busy;
+  assign cl_wr_valid   = wr_valid[3];
+  assign cl_wr_slot    = wr_slot;
+  assign cl_wr_urow    = wr_row[1:0];
+  assign cl_wr_data    = wr_data[`KME_AXI_DATA_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Field write-back
+  // ---------------------------------------------------------------------------
+  wire                       wr_bad_valid;
+  wire [`KME_AXI_ADDR_W-1:0] wr_bad_addr;
+  wire [                1:0] wr_bad_resp;
+  wire [    FIELD_CNT_W-1:0] writes_outstanding;
+  wire                       field_busy;
+
+  // Beats of a job without write-back are taken and dropped like beats
+  // under a stop
+  kme_fetch_field #(
+      .DEPTH(FIELD_WAIT),
+      .CNT_W(FIELD_CNT_W)
+  ) u_field (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job_clear  (job_clear),
+      .halt       (halt || !prm_field_wr),
+      .prm_base   (prm_fwr_base),
+      .prm_pitch  (prm_field_pitch),
+      .fw_valid   (fw_valid),
+      .fw_ready   (fw_ready),
+      .fw_col     (fw_col),
+      .fw_row     (fw_row),
+      .fw_urow    (fw_urow),
+      .fw_strb    (fw_strb),
+      .fw_data    (fw_data),
+      .aw_addr    (m_axi_awaddr),
+      .aw_valid   (m_axi_awvalid),
+      .aw_ready   (m_axi_awready),
+      .w_data     (m_axi_wdata),
+      .w_strb     (m_axi_wstrb),
+      .w_valid    (m_axi_wvalid),
+      .w_ready    (m_axi_wready),
+      .b_resp     (m_axi_bresp),
+      .b_valid    (m_axi_bvalid),
+      .b_ready    (m_axi_bready),
+      .bad_valid  (wr_bad_valid),
+      .bad_addr   (wr_bad_addr),
+      .bad_resp   (wr_bad_resp),
+      .outstanding(writes_outstanding),
+      .busy       (field_busy)
+  );
+
+  assign m_axi_awid    = {`KME_AXI_ID_W{1'b0}};
+  assign m_axi_awlen   = 8'd0;
+  assign m_axi_awsize  = `KME_AXI_SIZE_32B;
+  assign m_axi_awburst = `KME_AXI_BURST_INCR;
+  assign m_axi_awlock  = 1'b0;
+  assign m_axi_awcache = `KME_AXI_CACHE;
+  assign m_axi_awprot  = `KME_AXI_PROT;
+  assign m_axi_awqos   = 4'd0;
+  assign m_axi_wlast   = 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // First failed response of the job
+  // ---------------------------------------------------------------------------
+  // A read and a write failing in one cycle report the read
+  reg                       err_flag_next;
+  reg                       err_valid_reg;
+  reg                       err_valid_next;
+  reg [`KME_AXI_ADDR_W-1:0] err_addr_reg;
+  reg [`KME_AXI_ADDR_W-1:0] err_addr_next;
+  reg [     `KME_SRC_W-1:0] err_src_reg;
+  reg [     `KME_SRC_W-1:0] err_src_next;
+  reg [                1:0] err_resp_reg;
+  reg [                1:0] err_resp_next;
+
+  always @(*) begin
+    err_flag_next  = err_flag_reg;
+    err_valid_next = 1'b0;
+    err_addr_next  = err_addr_reg;
+    err_src_next   = err_src_reg;
+    err_resp_next  = err_resp_reg;
+    if (!err_flag_reg && rd_bad_valid) begin
+      err_flag_next  = 1'b1;
+      err_valid_next = 1'b1;
+      err_addr_next  = rd_bad_addr;
+      err_src_next   = rd_bad_src;
+      err_resp_next  = rd_bad_resp;
+    end else if (!err_flag_reg && wr_bad_valid) begin
+      err_flag_next  = 1'b1;
+      err_valid_next = 1'b1;
+      err_addr_next  = wr_bad_addr;
+      err_src_next   = `KME_SRC_FIELD_WR;
+      err_resp_next  = wr_bad_resp;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      err_flag_reg  <= 1'b0;
+      err_valid_reg <= 1'b0;
+      err_addr_reg  <= {`KME_AXI_ADDR_W{1'b0}};
+      err_src_reg   <= {`KME_SRC_W{1'b0}};
+      err_resp_reg  <= 2'b00;
+    end else begin
+      err_flag_reg  <= err_flag_next;
+      err_valid_reg <= err_valid_next;
+      err_addr_reg  <= err_addr_next;
+      err_src_reg   <= err_src_next;
+      err_resp_reg  <= err_resp_next;
+    end
+  end
+
+  assign err_valid = err_valid_reg;
+  assign err_addr = err_addr_reg;
+  assign err_src = err_src_reg;
+  assign err_resp = err_resp_reg;
+
+  assign idle      = (reads_allocated == {`KME_AXI_LIMIT_W{1'b0}}) && !rd_busy && !field_busy &&
+                     (writes_outstanding == {FIELD_CNT_W{1'b0}});
 
 endmodule

@@ -16,7 +16,7 @@ module kme_fetch_ar #(
     input  wire [                  2:0] req_valid,
     output wire [                  2:0] req_ready,
     input  wire [`KME_AXI_ADDR_W*3-1:0] req_addr,
-    input  wire [                  2:0] req_len,
+    input  wire [                  5:0] req_len,
     input  wire [         DESC_W*3-1:0] req_desc,
 
     // Read address channel
@@ -57,8 +57,8 @@ module kme_fetch_ar #(
   reg     [   ID_W-1:0] ar_id_next;
   reg     [ ADDR_W-1:0] ar_addr_reg;
   reg     [ ADDR_W-1:0] ar_addr_next;
-  reg                   ar_len_reg;
-  reg                   ar_len_next;
+  reg     [        1:0] ar_len_reg;
+  reg     [        1:0] ar_len_next;
   reg     [        1:0] last_grant_reg;
   reg     [        1:0] last_grant_next;
   reg     [  CNT_W-1:0] allocated_reg;
@@ -80,7 +80,7 @@ module kme_fetch_ar #(
   // Round-robin arbitration
   // ---------------------------------------------------------------------------
   reg     [        1:0] pick;
-  reg                   pick_len;
+  reg     [        1:0] pick_len;
   reg     [ ADDR_W-1:0] pick_addr;
   reg     [ DESC_W-1:0] pick_desc;
 
@@ -93,17 +93,17 @@ module kme_fetch_ar #(
     case (pick)
       2'd0: begin
         pick_addr = req_addr[0+:ADDR_W];
-        pick_len  = req_len[0];
+        pick_len  = req_len[1:0];
         pick_desc = req_desc[0+:DESC_W];
       end
       2'd1: begin
         pick_addr = req_addr[ADDR_W+:ADDR_W];
-        pick_len  = req_len[1];
+        pick_len  = req_len[3:2];
         pick_desc = req_desc[DESC_W+:DESC_W];
       end
       default: begin
         pick_addr = req_addr[2*ADDR_W+:ADDR_W];
-        pick_len  = req_len[2];
+        pick_len  = req_len[5:4];
         pick_desc = req_desc[2*DESC_W+:DESC_W];
       end
     endcase
@@ -192,7 +192,7 @@ module kme_fetch_ar #(
   // ---------------------------------------------------------------------------
   assign ar_id     = ar_id_reg;
   assign ar_addr   = ar_addr_reg;
-  assign ar_len    = {7'd0, ar_len_reg};
+  assign ar_len    = {6'd0, ar_len_reg};
   assign ar_valid  = ar_valid_reg && rst_n;
   assign tbl_addr  = table_reg[tbl_id][ADDR_W-1:0];
   assign tbl_desc  = table_reg[tbl_id][ENTRY_W-1:ADDR_W];

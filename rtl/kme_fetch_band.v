@@ -19,6 +19,7 @@ module kme_fetch_band (
     input wire [      `KME_RY_W-1:0] prm_range_y,
     input wire [               21:0] ry_pitch,
     input wire                       ry_pitch_valid,
+    input wire                       prm_ten_bit,
     input wire [   `KME_CTU_IDX_W:0] row_releases,
 
     // Guard
@@ -34,14 +35,13 @@ module kme_fetch_band (
     output wire                       req_valid,
     input  wire                       req_ready,
     output wire [`KME_AXI_ADDR_W-1:0] req_addr,
-    output wire                       req_len,
+    output wire [                1:0] req_len,
     output wire [`KME_RING_ROW_W-1:0] req_row,
     output wire [`KME_RING_ROW_W-1:0] req_count,
     output wire [    `KME_WORD_W-1:0] req_word,
     output wire [                1:0] req_slot,
-    output wire                       req_double,
-    output wire [                5:0] req_lim0,
-    output wire [                5:0] req_lim1,
+    output wire                       req_fill,
+    output wire [                5:0] req_lim,
     output wire [                4:0] req_edge,
 
     // Reads whose last write was accepted
@@ -129,14 +129,8 @@ module kme_fetch_band (
   reg                    left_next;
   reg                    right_reg;
   reg                    right_next;
-  reg                    n_gt32_reg;
-  reg                    n_gt32_next;
-  reg                    n_ge32_reg;
-  reg                    n_ge32_next;
-  reg                    n_ge64_reg;
-  reg                    n_ge64_next;
-  reg     [         5:0] n_low_reg;
-  reg     [         5:0] n_low_next;
+  reg     [         5:0] span_reg;
+  reg     [         5:0] span_next;
   reg     [        12:0] col_x_reg;
   reg     [        12:0] col_x_next;
 
@@ -145,18 +139,16 @@ module kme_fetch_band (
   reg                    req_valid_next;
   reg     [  ADDR_W-1:0] req_addr_reg;
   reg     [  ADDR_W-1:0] req_addr_next;
-  reg                    req_len_reg;
-  reg                    req_len_next;
+  reg     [         1:0] req_len_reg;
+  reg     [         1:0] req_len_next;
   reg     [  RING_W-1:0] req_row_reg;
   reg     [  RING_W-1:0] req_row_next;
   reg     [  RING_W-1:0] req_count_reg;
   reg     [  RING_W-1:0] req_count_next;
-  reg                    req_double_reg;
-  reg                    req_double_next;
-  reg     [         5:0] req_lim0_reg;
-  reg     [         5:0] req_lim0_next;
-  reg     [         5:0] req_lim1_reg;
-  reg     [         5:0] req_lim1_next;
+  reg                    req_fill_reg;
+  reg                    req_fill_next;
+  reg     [         5:0] req_lim_reg;
+  reg     [         5:0] req_lim_next;
   reg     [         4:0] req_edge_reg;
   reg     [         4:0] req_edge_next;
 
@@ -213,17 +205,21 @@ module kme_fetch_band (
   wire [        13:0] stripe_x;
   wire [        13:0] stripe_n;
   wire                stripe_out;
+  wire                stripe_wide;
   wire                normal;
-  wire [        12:0] col_byte;
-  wire [         5:0] n_high;
+  wire [        13:0] col_byte;
+  wire [        13:0] right_byte;
+  wire [        13:0] normal_byte;
 
   assign stripe_prev = stripe_reg - {{(STRIPE_W - 1) {1'b0}}, 1'b1};
   assign stripe_x    = {stripe_prev, 6'd0};
   assign stripe_n    = {1'b0, prm_width} - stripe_x;
   assign stripe_out  = stripe_n[13] || (stripe_n == 14'd0);
+  assign stripe_wide = !stripe_n[13] && (stripe_n >= 14'd64);
   assign normal      = !left_reg && !right_reg;
-  assign col_byte    = left_reg ? 13'd0 : right_reg ? {wmax_reg[12:5], 5'd0} : col_x_reg;
-  assign n_high      = n_low_reg - 6'd32;
+  assign right_byte  = prm_ten_bit ? {wmax_reg[12:4], 5'd0} : {1'b0, wmax_reg[12:5], 5'd0};
+  assign normal_byte = prm_ten_bit ? {col_x_reg, 1'b0} : {1'b0, col_x_reg};
+  assign col_byte    = left_reg ? 14'd0 : right_reg ? right_byte : normal_byte;
 
   wire [WORD_W-1:0] claim_span;
   wire              claim_room;
@@ -271,19 +267,15 @@ module kme_fetch_band (
     my_hi_next       = my_hi_reg;
     left_next        = left_reg;
     right_next       = right_reg;
-    n_gt32_next      = n_gt32_reg;
-    n_ge32_next      = n_ge32_reg;
-    n_ge64_next      = n_ge64_reg;
-    n_low_next       = n_low_reg;
+    span_next        = span_reg;
     col_x_next       = col_x_reg;
     req_valid_next   = req_valid_reg;
     req_addr_next    = req_addr_reg;
     req_len_next     = req_len_reg;
     req_row_next     = req_row_reg;
     req_count_next   = req_count_reg;
-    req_double_next  = req_double_reg;
-    req_lim0_next    = req_lim0_reg;
-    req_lim1_next    = req_lim1_reg;
+    req_fill_next    = req_fill_reg;
+    req_lim_next     = req_lim_reg;
     req_edge_next    = req_edge_reg;
     slot_busy_next   = slot_busy_reg;
     land_ptr_next    = land_ptr_reg;
@@ -364,29 +356,26 @@ module kme_fetch_band (
       end
 
       ST_STRIPE0: begin
-        left_next   = stripe_reg == {STRIPE_W{1'b0}};
-        right_next  = (stripe_reg != {STRIPE_W{1'b0}}) && stripe_out;
-        n_gt32_next = !stripe_n[13] && (stripe_n > 14'd32);
-        n_ge32_next = !stripe_n[13] && (stripe_n >= 14'd32);
-        n_ge64_next = !stripe_n[13] && (stripe_n >= 14'd64);
-        n_low_next  = stripe_n[5:0];
-        col_x_next  = stripe_x[12:0];
-        state_next  = ST_STRIPE1;
+        left_next  = stripe_reg == {STRIPE_W{1'b0}};
+        right_next = (stripe_reg != {STRIPE_W{1'b0}}) && stripe_out;
+        span_next  = stripe_wide ? 6'd63 : stripe_n[5:0] - 6'd1;
+        col_x_next = stripe_x[12:0];
+        state_next = ST_STRIPE1;
       end
 
       ST_STRIPE1: begin
-        req_valid_next  = 1'b1;
-        req_addr_next   = first_addr_reg + {{(ADDR_W - 13) {1'b0}}, col_byte};
-        req_len_next    = normal && n_gt32_reg;
-        req_double_next = !normal || !n_gt32_reg;
-        req_lim0_next   = !normal ? 6'd0 : n_ge32_reg ? 6'd32 : n_low_reg;
-        req_lim1_next   = (!normal || !n_gt32_reg) ? 6'd0 : n_ge64_reg ? 6'd32 : n_high;
-        req_edge_next   = left_reg ? 5'd0 : wmax_reg[4:0];
-        req_row_next    = top_ring_reg;
-        req_count_next  = top_extra_reg + 7'd1;
-        next_ring_next  = second_ring_reg;
-        rows_left_next  = nsrc_reg;
-        state_next      = ST_ROWS;
+        req_valid_next = 1'b1;
+        req_addr_next = first_addr_reg + {{(ADDR_W - 14) {1'b0}}, col_byte};
+        req_len_next = !normal ? 2'd0 : prm_ten_bit ? span_reg[5:4] : {1'b0, span_reg[5]};
+        req_fill_next = !normal || !span_reg[5];
+        req_lim_next    = !normal ? 6'd0 : prm_ten_bit ? {2'd0, span_reg[3:0]} + 6'd1 :
+                                                         {1'b0, span_reg[4:0]} + 6'd1;
+        req_edge_next = left_reg ? 5'd0 : prm_ten_bit ? {1'b0, wmax_reg[3:0]} : wmax_reg[4:0];
+        req_row_next = top_ring_reg;
+        req_count_next = top_extra_reg + 7'd1;
+        next_ring_next = second_ring_reg;
+        rows_left_next = nsrc_reg;
+        state_next = ST_ROWS;
       end
 
       // One read per source row. Rows above the picture share the first
@@ -509,18 +498,14 @@ module kme_fetch_band (
     bot_reg        <= bot_next;
     left_reg       <= left_next;
     right_reg      <= right_next;
-    n_gt32_reg     <= n_gt32_next;
-    n_ge32_reg     <= n_ge32_next;
-    n_ge64_reg     <= n_ge64_next;
-    n_low_reg      <= n_low_next;
+    span_reg       <= span_next;
     col_x_reg      <= col_x_next;
     req_addr_reg   <= req_addr_next;
     req_len_reg    <= req_len_next;
     req_row_reg    <= req_row_next;
     req_count_reg  <= req_count_next;
-    req_double_reg <= req_double_next;
-    req_lim0_reg   <= req_lim0_next;
-    req_lim1_reg   <= req_lim1_next;
+    req_fill_reg   <= req_fill_next;
+    req_lim_reg    <= req_lim_next;
     req_edge_reg   <= req_edge_next;
   end
 
@@ -540,9 +525,8 @@ module kme_fetch_band (
   assign req_count       = req_count_reg;
   assign req_word        = {stripe_reg[WORD_W-3:0], 2'b00};
   assign req_slot        = stripe_reg[1:0];
-  assign req_double      = req_double_reg;
-  assign req_lim0        = req_lim0_reg;
-  assign req_lim1        = req_lim1_reg;
+  assign req_fill        = req_fill_reg;
+  assign req_lim         = req_lim_reg;
   assign req_edge        = req_edge_reg;
 
 endmodule

@@ -27,6 +27,25 @@ module kme_fetch_sva (
     input logic                       m_axi_rvalid,
     input logic                       m_axi_rready,
 
+    input logic [  `KME_AXI_ID_W-1:0] m_axi_awid,
+    input logic [`KME_AXI_ADDR_W-1:0] m_axi_awaddr,
+    input logic [                7:0] m_axi_awlen,
+    input logic [                2:0] m_axi_awsize,
+    input logic [                1:0] m_axi_awburst,
+    input logic                       m_axi_awlock,
+    input logic [                3:0] m_axi_awcache,
+    input logic [                2:0] m_axi_awprot,
+    input logic [                3:0] m_axi_awqos,
+    input logic                       m_axi_awvalid,
+    input logic                       m_axi_awready,
+    input logic [`KME_AXI_DATA_W-1:0] m_axi_wdata,
+    input logic [`KME_AXI_STRB_W-1:0] m_axi_wstrb,
+    input logic                       m_axi_wlast,
+    input logic                       m_axi_wvalid,
+    input logic                       m_axi_wready,
+    input logic                       m_axi_bvalid,
+    input logic                       m_axi_bready,
+
     input logic                       win0_wr_valid,
     input logic                       win0_wr_ready,
     input logic [`KME_RING_ROW_W-1:0] win0_wr_row,
@@ -64,10 +83,16 @@ module kme_fetch_sva (
     input logic [               1:0] cb_fill_slot,
     input logic [               3:0] cb_slot_full,
 
+    input logic       cl_wr_valid,
+    input logic [1:0] cl_wr_slot,
+    input logic       fw_valid,
+    input logic       fw_ready,
+
     input logic                        err_valid,
     input logic                        idle,
     input logic [`KME_AXI_LIMIT_W-1:0] reads_allocated,
-    input logic                        release_valid
+    input logic                        release_valid,
+    input logic [                 2:0] writes_outstanding
 );
 
   // Properties that span a clock edge skip the first cycle after reset,
@@ -107,7 +132,8 @@ module kme_fetch_sva (
   // Reset
   // ---------------------------------------------------------------------------
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !m_axi_arvalid && !m_axi_rready);
+  assert property (@(posedge clk) !rst_n |-> !m_axi_arvalid && !m_axi_rready && !m_axi_awvalid &&
+      !m_axi_wvalid && !m_axi_bready && !fw_ready);
 
   // ---------------------------------------------------------------------------
   // Read address channel
@@ -136,7 +162,7 @@ module kme_fetch_sva (
 
   a_ar_len :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
-      m_axi_arvalid && !prm_ten_bit |-> m_axi_arlen <= 8'd1);
+      m_axi_arvalid |-> m_axi_arlen <= (prm_ten_bit ? 8'd3 : 8'd1));
 
   a_ar_id_free :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
@@ -213,12 +239,54 @@ module kme_fetch_sva (
 
   a_cb_entry :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
-      cb_wr_valid |-> cb_wr_en[0] && !cb_wr_tcol[0] && !cb_slot_full[cb_wr_slot]);
+      cb_wr_valid |-> cb_wr_en[0] && !cb_slot_full[cb_wr_slot] &&
+      (prm_ten_bit ? cb_wr_en == 2'b01 : !cb_wr_tcol[0]));
+
+  a_cl_slot_empty :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      cl_wr_valid |-> !cb_slot_full[cl_wr_slot]);
 
   a_one_dest :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) $onehot0(
-      {win0_wr_valid, win1_wr_valid, cb_wr_valid}
+      {win0_wr_valid, win1_wr_valid, cb_wr_valid, cl_wr_valid}
   ));
+
+  // ---------------------------------------------------------------------------
+  // Write channels
+  // ---------------------------------------------------------------------------
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ));
+
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wstrb
+  ));
+
+  a_aw_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      m_axi_awvalid |-> m_axi_awid == '0 && m_axi_awlen == 8'd0 &&
+      m_axi_awsize == `KME_AXI_SIZE_32B && m_axi_awburst == `KME_AXI_BURST_INCR &&
+      m_axi_awcache == `KME_AXI_CACHE && m_axi_awprot == `KME_AXI_PROT && !m_axi_awlock &&
+      m_axi_awqos == 4'd0 && m_axi_awaddr[4:0] == 5'd0);
+
+  a_w_last :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) m_axi_wvalid |-> m_axi_wlast);
+
+  a_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      m_axi_bvalid && m_axi_bready |-> writes_outstanding != 3'd0);
+
+  a_writes_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) writes_outstanding <= 3'd4);
+
+  a_b_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) m_axi_bready);
 
   // ---------------------------------------------------------------------------
   // Guard and slots
@@ -254,6 +322,14 @@ module kme_fetch_sva (
       job_stop || err_seen |-> !win0_gd_land && !win1_gd_land && !cb_fill_done &&
       !win0_gd_claim && !win1_gd_claim && !win0_gd_restart && !win1_gd_restart);
 
+  a_stop_no_aw :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      (job_stop || err_seen) && !m_axi_awvalid |=> !m_axi_awvalid);
+
+  a_stop_fw_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      (job_stop || err_seen) && fw_valid |-> fw_ready);
+
   a_stop_no_ar :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       (job_stop || err_seen) && (!m_axi_arvalid || m_axi_arready) |=> !m_axi_arvalid);
@@ -261,7 +337,7 @@ module kme_fetch_sva (
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       idle |-> !m_axi_arvalid && !win0_wr_valid && !win1_wr_valid && !cb_wr_valid &&
-      id_busy == '0);
+      id_busy == '0 && !m_axi_awvalid && !m_axi_wvalid && writes_outstanding == 3'd0);
 
 endmodule
 

@@ -4,6 +4,7 @@ rtl/kme_fetch_band.v
 rtl/kme_fetch_cur.v
 rtl/kme_fetch_ar.v
 rtl/kme_fetch_rd.v
+rtl/kme_fetch_field.v
 rtl/kme_fetch.v
 rtl/sva/kme_fetch_sva.sv
 rtl/sva/kme_fetch_band_sva.sv
@@ -12,4 +13,5 @@ dv/unit/fetch/tb_fetch_axi.sv
 dv/unit/fetch/tb_fetch_win.sv
 dv/unit/fetch/tb_fetch_cb.sv
 dv/unit/fetch/tb_fetch_search.sv
+dv/unit/fetch/tb_fetch_fw.sv
 dv/unit/fetch/tb_fetch.sv

@@ -25,7 +25,13 @@ module tb_fetch;
   logic [  6:0] prm_range_x;
   logic [  5:0] prm_range_y;
   logic         prm_two_ref;
+  logic         prm_ten_bit;
   logic [  5:0] prm_rd_limit;
+  logic [ 39:0] prm_frd_base;
+  logic [ 39:0] prm_fwr_base;
+  logic [ 15:0] prm_field_pitch;
+  logic         prm_coloc;
+  logic         prm_field_wr;
 
   // ---------------------------------------------------------------------------
   // Design and stand-ins
@@ -47,6 +53,38 @@ module tb_fetch;
   logic         rlast;
   logic         rvalid;
   logic         rready;
+  logic [  4:0] awid;
+  logic [ 39:0] awaddr;
+  logic [  7:0] awlen;
+  logic [  2:0] awsize;
+  logic [  1:0] awburst;
+  logic         awlock;
+  logic [  3:0] awcache;
+  logic [  2:0] awprot;
+  logic [  3:0] awqos;
+  logic         awvalid;
+  logic         awready;
+  logic [255:0] wdata;
+  logic [ 31:0] wstrb;
+  logic         wlast;
+  logic         wvalid;
+  logic         wready;
+  logic [  4:0] bid;
+  logic [  1:0] bresp;
+  logic         bvalid;
+  logic         bready;
+
+  logic         cl_wr_valid;
+  logic [  1:0] cl_wr_slot;
+  logic [  1:0] cl_wr_urow;
+  logic [255:0] cl_wr_data;
+  logic         fw_valid;
+  logic         fw_ready;
+  logic [  5:0] fw_col;
+  logic [  5:0] fw_row;
+  logic [  1:0] fw_urow;
+  logic [ 31:0] fw_strb;
+  logic [255:0] fw_data;
 
   logic         win_wr_valid       [2];
   logic         win_wr_ready       [2];
@@ -101,8 +139,13 @@ module tb_fetch;
       .prm_range_x         (prm_range_x),
       .prm_range_y         (prm_range_y),
       .prm_two_ref         (prm_two_ref),
-      .prm_ten_bit         (1'b0),
+      .prm_ten_bit         (prm_ten_bit),
       .prm_rd_limit        (prm_rd_limit),
+      .prm_frd_base        (prm_frd_base),
+      .prm_fwr_base        (prm_fwr_base),
+      .prm_field_pitch     (prm_field_pitch),
+      .prm_coloc           (prm_coloc),
+      .prm_field_wr        (prm_field_wr),
       .row_release         (row_release),
       .m_axi_arid          (arid),
       .m_axi_araddr        (araddr),
@@ -121,6 +164,26 @@ module tb_fetch;
       .m_axi_rlast         (rlast),
       .m_axi_rvalid        (rvalid),
       .m_axi_rready        (rready),
+      .m_axi_awid          (awid),
+      .m_axi_awaddr        (awaddr),
+      .m_axi_awlen         (awlen),
+      .m_axi_awsize        (awsize),
+      .m_axi_awburst       (awburst),
+      .m_axi_awlock        (awlock),
+      .m_axi_awcache       (awcache),
+      .m_axi_awprot        (awprot),
+      .m_axi_awqos         (awqos),
+      .m_axi_awvalid       (awvalid),
+      .m_axi_awready       (awready),
+      .m_axi_wdata         (wdata),
+      .m_axi_wstrb         (wstrb),
+      .m_axi_wlast         (wlast),
+      .m_axi_wvalid        (wvalid),
+      .m_axi_wready        (wready),
+      .m_axi_bid           (bid),
+      .m_axi_bresp         (bresp),
+      .m_axi_bvalid        (bvalid),
+      .m_axi_bready        (bready),
       .win0_wr_valid       (win_wr_valid[0]),
       .win0_wr_ready       (win_wr_ready[0]),
       .win0_wr_row         (win_wr_row[0]),
@@ -159,6 +222,17 @@ module tb_fetch;
       .cb_fill_done        (cb_fill_done),
       .cb_fill_slot        (cb_fill_slot),
       .cb_slot_full        (cb_slot_full),
+      .cl_wr_valid         (cl_wr_valid),
+      .cl_wr_slot          (cl_wr_slot),
+      .cl_wr_urow          (cl_wr_urow),
+      .cl_wr_data          (cl_wr_data),
+      .fw_valid            (fw_valid),
+      .fw_ready            (fw_ready),
+      .fw_col              (fw_col),
+      .fw_row              (fw_row),
+      .fw_urow             (fw_urow),
+      .fw_strb             (fw_strb),
+      .fw_data             (fw_data),
       .err_valid           (err_valid),
       .err_addr            (err_addr),
       .err_src             (err_src),
@@ -185,7 +259,27 @@ module tb_fetch;
       .rresp  (rresp),
       .rlast  (rlast),
       .rvalid (rvalid),
-      .rready (rready)
+      .rready (rready),
+      .awid   (awid),
+      .awaddr (awaddr),
+      .awlen  (awlen),
+      .awsize (awsize),
+      .awburst(awburst),
+      .awlock (awlock),
+      .awcache(awcache),
+      .awprot (awprot),
+      .awqos  (awqos),
+      .awvalid(awvalid),
+      .awready(awready),
+      .wdata  (wdata),
+      .wstrb  (wstrb),
+      .wlast  (wlast),
+      .wvalid (wvalid),
+      .wready (wready),
+      .bid    (bid),
+      .bresp  (bresp),
+      .bvalid (bvalid),
+      .bready (bready)
   );
 
   tb_fetch_win #(
@@ -255,7 +349,24 @@ module tb_fetch;
       .fill_slot    (cb_fill_slot),
       .release_valid(cb_release_valid),
       .release_slot (cb_release_slot),
-      .slot_full    (cb_slot_full)
+      .slot_full    (cb_slot_full),
+      .cl_valid     (cl_wr_valid),
+      .cl_slot      (cl_wr_slot),
+      .cl_urow      (cl_wr_urow),
+      .cl_data      (cl_wr_data)
+  );
+
+  tb_fetch_fw u_fw (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .job_clear(job_clear),
+      .fw_valid (fw_valid),
+      .fw_ready (fw_ready),
+      .fw_col   (fw_col),
+      .fw_row   (fw_row),
+      .fw_urow  (fw_urow),
+      .fw_strb  (fw_strb),
+      .fw_data  (fw_data)
   );
 
   tb_fetch_search u_search (
@@ -288,6 +399,8 @@ module tb_fetch;
   int          ar_after_halt;
   bit          wr_held_at_halt;
   int          wr_after_halt;
+  bit          aw_held_at_halt;
+  int          aw_after_halt;
   logic        wr_fire;
   logic        wr_pending;
   int          err_pulses;
@@ -311,7 +424,12 @@ module tb_fetch;
         halted          = 1;
         ar_held_at_halt = arvalid && !arready;
         wr_held_at_halt = wr_pending && !wr_fire;
+        aw_held_at_halt = awvalid && !awready;
       end else if (halted) begin
+        if (awvalid && awready) begin
+          if (aw_held_at_halt) aw_held_at_halt = 0;
+          else aw_after_halt++;
+        end
         if (arvalid && arready) begin
           if (ar_held_at_halt) ar_held_at_halt = 0;
           else ar_after_halt++;
@@ -325,6 +443,17 @@ module tb_fetch;
         if (win_gd_land[0] || win_gd_land[1]) fail("stripe landed after an error or stop");
         if (cb_fill_done) fail("slot filled after an error or stop");
       end
+      // Field beats taken become expected writes, and under a halt every
+      // beat must be taken at once
+      if (fw_valid && fw_ready) begin
+        int k;
+        k = int'(fw_row) * ctu_cols + int'(fw_col);
+        u_mem.exp_addr.push_back(field_addr(1, k, int'(fw_urow)));
+        u_mem.exp_strb.push_back(fw_strb);
+        u_mem.exp_data.push_back(fw_data);
+      end
+      if ((halted || job_stop) && fw_valid && !fw_ready) fail("field beat held under a halt");
+      if (idle && u_mem.writes_outstanding() != 0) fail("idle with a field write outstanding");
       if (!prm_two_ref && (win_wr_valid[1] || win_gd_restart[1] || win_gd_claim[1])) begin
         fail("reference 1 window used by a one-reference job");
       end
@@ -343,6 +472,8 @@ module tb_fetch;
   logic [2:0] err_src_expected;
   real stripe_rate;
   real all_rate;
+  real mean_inflight;
+  real cycles_per_ctu;
 
   task automatic run_job(int job, bit inject);
     longint start_cycle;
@@ -363,9 +494,12 @@ module tb_fetch;
     ar_after_halt   = 0;
     wr_held_at_halt = 0;
     wr_after_halt   = 0;
+    aw_held_at_halt = 0;
+    aw_after_halt   = 0;
     err_pulses      = 0;
     u_mem.clear_stats();
     u_mem.err_read = (inject && err_read >= 0) ? err_read : -1;
+    u_mem.allow_skip = inject && (err_read >= 0 || stop_at >= 0);
     stopped_run    = inject && (err_read >= 0 || stop_at >= 0);
     start_cycle    = cycle;
     halt_cycle     = -1;
@@ -376,7 +510,7 @@ module tb_fetch;
       if (inject && stop_at >= 0 && cycle - start_cycle == stop_at) job_stop <= 1'b1;
       if (err_valid) job_stop <= 1'b1;
       if (halted && halt_cycle < 0) halt_cycle = cycle;
-      if (!stopped_run && u_search.done() && idle) break;
+      if (!stopped_run && u_search.done() && u_fw.done() && idle) break;
       if (halted) begin
         idle_run = (idle && !u_search.busy()) ? idle_run + 1 : 0;
         if (idle_run > 400) break;
@@ -403,6 +537,8 @@ module tb_fetch;
       if (!halted) fail("the error or stop never took effect");
       if (ar_after_halt != 0) fail($sformatf("%0d reads issued after the halt", ar_after_halt));
       if (wr_after_halt != 0) fail($sformatf("%0d writes after the halt", wr_after_halt));
+      if (aw_after_halt != 0) fail($sformatf("%0d field writes after the halt", aw_after_halt));
+      if (u_mem.writes_outstanding() != 0) fail("field writes outstanding at the end");
       if (err_read >= 0) begin
         if (!u_mem.err_injected) fail("the failing read was never issued");
         if (err_pulses != 1) fail($sformatf("err_valid pulsed %0d times", err_pulses));
@@ -423,7 +559,7 @@ module tb_fetch;
       $display("job %0d: halted at cycle %0d of the job, idle again after %0d cycles", job,
                halt_cycle - start_cycle, cycle - halt_cycle);
     end else begin
-      for (int p = 0; p < 3; p++) begin
+      for (int p = 0; p < 4; p++) begin
         int expected = (p == PIC_REF1 && !two_ref) ? 0 : expected_reads(p);
         if (u_mem.reads[p] != expected) begin
           fail($sformatf("picture %0d: %0d reads, expected %0d", p, u_mem.reads[p], expected));
@@ -447,13 +583,24 @@ module tb_fetch;
         end
       end
       if (err_pulses != 0) fail("err_valid in a clean job");
+      if (u_mem.writes_done != u_fw.total() || u_mem.exp_addr.size() != 0) begin
+        fail($sformatf("%0d field writes answered, expected %0d, %0d beats never written",
+                       u_mem.writes_done, u_fw.total(), u_mem.exp_addr.size()));
+      end
+      if (coloc && u_cb.units_total != expected_reads(FIELD_RD)) begin
+        fail($sformatf("%0d co-located rows delivered, expected %0d", u_cb.units_total,
+                       expected_reads(FIELD_RD)));
+      end
       begin
         longint span = u_mem.last_r - u_mem.first_ar + 1;
         stripe_rate = real'(u_mem.bytes[PIC_REF0] + u_mem.bytes[PIC_REF1]) / real'(span);
-        all_rate    = real'(u_mem.bytes[0] + u_mem.bytes[1] + u_mem.bytes[2]) / real'(span);
-        $display("job %0d: %0d cycles, %0d reads, stripe bytes per cycle %0.2f, all bytes %0.2f",
-                 job, span, u_mem.reads[0] + u_mem.reads[1] + u_mem.reads[2], stripe_rate,
-                 all_rate);
+        all_rate    = real'(u_mem.bytes[0] + u_mem.bytes[1] + u_mem.bytes[2] + u_mem.bytes[3]) /
+                      real'(span);
+        mean_inflight = real'(u_mem.inflight_sum) / real'(cycle - start_cycle);
+        cycles_per_ctu = real'(span) / real'(ctu_cols * ctu_rows);
+        $display("job %0d: %0d cycles, %0d reads, %0d field writes, stripe bytes per cycle %0.2f, all bytes %0.2f",
+                 job, span, u_mem.reads[0] + u_mem.reads[1] + u_mem.reads[2] + u_mem.reads[3],
+                 u_mem.writes_done, stripe_rate, all_rate);
       end
     end
 
@@ -470,6 +617,9 @@ module tb_fetch;
     range_y   = 32;
     rd_limit  = 32;
     two_ref   = 0;
+    ten_bit   = 0;
+    coloc     = 0;
+    field_wr  = 0;
     jobs      = 1;
     stop_at   = -1;
     err_read  = -1;
@@ -482,6 +632,9 @@ module tb_fetch;
     void'($value$plusargs("ry=%d", range_y));
     void'($value$plusargs("limit=%d", rd_limit));
     void'($value$plusargs("two_ref=%d", two_ref));
+    void'($value$plusargs("ten_bit=%d", ten_bit));
+    void'($value$plusargs("coloc=%d", coloc));
+    void'($value$plusargs("field_wr=%d", field_wr));
     void'($value$plusargs("jobs=%d", jobs));
     void'($value$plusargs("stop_at=%d", stop_at));
     void'($value$plusargs("err_read=%d", err_read));
@@ -498,13 +651,22 @@ module tb_fetch;
       u_cb.ready_pct   = v;
     end
     if ($value$plusargs("search_max=%d", v)) u_search.delay_max = v;
+    if ($value$plusargs("aw_ready=%d", v)) u_mem.aw_ready_pct = v;
+    if ($value$plusargs("w_ready=%d", v)) u_mem.w_ready_pct = v;
+    if ($value$plusargs("fw_gap=%d", v)) u_fw.gap_max = v;
     if ($value$plusargs("err_pic=%d", v)) u_mem.err_pic = v;
     err_src_expected = (u_mem.err_pic == PIC_CUR) ? `KME_SRC_CUR :
-                       (u_mem.err_pic == PIC_REF1) ? `KME_SRC_REF1 : `KME_SRC_REF0;
+                       (u_mem.err_pic == PIC_REF1) ? `KME_SRC_REF1 :
+                       (u_mem.err_pic == FIELD_RD) ? `KME_SRC_FIELD_RD :
+                       (u_mem.err_pic == FIELD_WR) ? `KME_SRC_FIELD_WR : `KME_SRC_REF0;
     rng_state = 32'h9E37_79B9 ^ unsigned'(seed);
 
-    // Pitch and bases are multiples of 128, ref 1 sits above 2^39
-    pitch = ((width + 127) / 128) * 128 + 128 * (seed % 2);
+    // Pitch and bases are multiples of 128, ref 1 sits above 2^39. Field
+    // pitches are multiples of 32 with a spare beat on odd seeds.
+    pitch = ((width * (ten_bit ? 2 : 1) + 127) / 128) * 128 + 128 * (seed % 2);
+    field_pitch = 8 * ((width + 63) / 64) * 4 + 32 * (seed % 2);
+    field_base[0] = 40'h03_0000_0020;
+    field_base[1] = 40'h04_0000_0fe0;
     base[0] = 40'h01_0000_0000 + 128 * 3;
     base[1] = 40'h02_0000_1080;
     base[2] = 40'h80_0000_0f00;
@@ -521,10 +683,16 @@ module tb_fetch;
     prm_range_y   = 6'(range_y);
     prm_two_ref   = two_ref != 0;
     prm_rd_limit  = 6'(rd_limit);
+    prm_ten_bit   = ten_bit != 0;
+    prm_frd_base  = 40'(field_base[0]);
+    prm_fwr_base  = 40'(field_base[1]);
+    prm_field_pitch = 16'(field_pitch);
+    prm_coloc     = coloc != 0;
+    prm_field_wr  = field_wr != 0;
 
-    $display("fetch test: %0dx%0d pitch %0d RX %0d RY %0d limit %0d refs %0d latency %0d..%0d",
-             width, height, pitch, range_x, range_y, rd_limit, 1 + two_ref, u_mem.lat_min,
-             u_mem.lat_max);
+    $display("fetch test: %0dx%0d %0d-bit pitch %0d RX %0d RY %0d limit %0d refs %0d latency %0d..%0d coloc %0d field_wr %0d",
+             width, height, ten_bit ? 10 : 8, pitch, range_x, range_y, rd_limit, 1 + two_ref,
+             u_mem.lat_min, u_mem.lat_max, coloc, field_wr);
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -538,7 +706,13 @@ module tb_fetch;
       $display("stripe bytes per cycle at latency %0d..%0d with %0d reads in flight: %0.2f",
                u_mem.lat_min, u_mem.lat_max, rd_limit, stripe_rate);
       $display("all read bytes per cycle %0.2f, bound by reads in flight %0.2f", all_rate,
-               real'(rd_limit) * 64.0 / real'(u_mem.lat_min + 2));
+               real'(rd_limit) * (ten_bit ? 128.0 : 64.0) /
+               real'((u_mem.lat_min + u_mem.lat_max) / 2 + 2));
+      $display("mean reads in flight %0.1f of %0d, %0.0f cycles per CTU", mean_inflight, rd_limit,
+               cycles_per_ctu);
+      if ($value$plusargs("rate_min=%d", v) && all_rate * 100.0 < real'(v)) begin
+        fail($sformatf("read rate %0.2f below %0.2f bytes per cycle", all_rate, real'(v) / 100.0));
+      end
     end
 
     if (errors != 0) begin

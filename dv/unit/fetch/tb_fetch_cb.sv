@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_fetch_cb.sv : current CTU buffer stand-in with sample checks
+// tb_fetch_cb.sv : current CTU and co-located field stand-in
 // =============================================================================
 module tb_fetch_cb
   import tb_fetch_pkg::*;
@@ -20,7 +20,12 @@ module tb_fetch_cb
     input  logic [1:0] fill_slot,
     input  logic       release_valid,
     input  logic [1:0] release_slot,
-    output logic [3:0] slot_full
+    output logic [3:0] slot_full,
+
+    input logic         cl_valid,
+    input logic [  1:0] cl_slot,
+    input logic [  1:0] cl_urow,
+    input logic [255:0] cl_data
 );
 
   int ready_pct = 85;
@@ -28,13 +33,17 @@ module tb_fetch_cb
   bit full           [4];
   int fills          [4];
   bit written        [4] [64][4];
+  bit units          [4] [4];
   int fills_total;
+  int units_total;
 
   function automatic void reset_state();
     foreach (full[s]) full[s] = 0;
     foreach (fills[s]) fills[s] = 0;
     foreach (written[i, r, c]) written[i][r][c] = 0;
+    foreach (units[i, u]) units[i][u] = 0;
     fills_total = 0;
+    units_total = 0;
   endfunction
 
   initial reset_state();
@@ -80,6 +89,27 @@ module tb_fetch_cb
     end
   endfunction
 
+  // Co-located rows of the CTU that the slot is being filled with
+  function automatic void check_unit();
+    int s = int'(cl_slot);
+    int k = 4 * fills[s] + s;
+    int u = int'(cl_urow);
+    logic [255:0] expected;
+    if (!coloc) fail("co-located row in a job without co-located reads");
+    if (full[s]) fail($sformatf("co-located row for full slot %0d", s));
+    if (k >= ctu_cols * ctu_rows || u >= ctu_units(k)) begin
+      fail($sformatf("co-located row %0d of slot %0d is outside the picture", u, s));
+      return;
+    end
+    if (units[s][u]) fail($sformatf("co-located row %0d of CTU %0d delivered twice", u, k));
+    for (int i = 0; i < 32; i++) expected[8*i+:8] = field_byte(field_addr(0, k, u) + i);
+    if (cl_data != expected) begin
+      fail($sformatf("co-located row %0d of CTU %0d is %h, expected %h", u, k, cl_data, expected));
+    end
+    units[s][u] = 1;
+    units_total++;
+  endfunction
+
   function automatic void check_fill();
     int s = int'(fill_slot);
     int k = 4 * fills[s] + s;
@@ -90,9 +120,15 @@ module tb_fetch_cb
           fail($sformatf("CTU %0d filled without row %0d tile column %0d", k, r, c));
       end
     end
+    if (coloc) begin
+      for (int u = 0; u < ctu_units(k); u++) begin
+        if (!units[s][u]) fail($sformatf("CTU %0d filled without co-located row %0d", k, u));
+      end
+    end
     for (int r = 0; r < 64; r++) begin
       for (int c = 0; c < 4; c++) written[s][r][c] = 0;
     end
+    for (int u = 0; u < 4; u++) units[s][u] = 0;
     full[s] = 1;
     fills[s]++;
     fills_total++;
@@ -105,6 +141,7 @@ module tb_fetch_cb
       slot_full <= 4'd0;
     end else begin
       if (wr_valid && wr_ready) check_write();
+      if (cl_valid) check_unit();
       if (fill_done) check_fill();
       if (release_valid) begin
         if (!full[release_slot]) fail($sformatf("release of empty slot %0d", release_slot));
