@@ -17,6 +17,8 @@ module kme_search (
     input wire [                1:0] prm_block,
     // verilator lint_on UNUSEDSIGNAL
     input wire                       prm_two_ref,
+    input wire                       prm_spatial,
+    input wire                       prm_coloc,
     input wire [      `KME_RX_W-1:0] prm_range_x,
     input wire [      `KME_RY_W-1:0] prm_range_y,
     input wire [     `KME_CAP_W-1:0] prm_cap,
@@ -96,6 +98,37 @@ module kme_search (
     output wire [    `KME_SAD_W-1:0] res_done_sad,
     output wire [   `KME_COST_W-1:0] res_done_cost,
     output wire [   `KME_FLAG_W-1:0] res_done_flags,
+
+    // Predictor unit
+    output wire                      pctu_valid,
+    input  wire                      pctu_ready,
+    output wire                      pctu_half,
+    output wire [`KME_CTU_IDX_W-1:0] pctu_col,
+    output wire [`KME_CTU_IDX_W-1:0] pctu_row,
+    output wire [               1:0] pctu_slot,
+    output wire                      pq_valid,
+    input  wire                      pq_ready,
+    output wire                      pq_half,
+    output wire [               1:0] pq_slot,
+    output wire [              11:0] pq_block_x,
+    output wire [              11:0] pq_block_y,
+    output wire                      pq_ref,
+    input  wire                      pa_valid,
+    input  wire [   `KME_PRED_N-1:0] pa_avail,
+    input  wire [   `KME_MV_X_W-1:0] pa_left_x,
+    input  wire [   `KME_MV_Y_W-1:0] pa_left_y,
+    input  wire [   `KME_MV_X_W-1:0] pa_above_x,
+    input  wire [   `KME_MV_Y_W-1:0] pa_above_y,
+    input  wire [   `KME_MV_X_W-1:0] pa_aright_x,
+    input  wire [   `KME_MV_Y_W-1:0] pa_aright_y,
+    input  wire [     `KME_FV_W-1:0] pa_coloc_x,
+    input  wire [     `KME_FV_W-1:0] pa_coloc_y,
+    input  wire [   `KME_MV_X_W-1:0] pa_pmv_x,
+    input  wire [   `KME_MV_Y_W-1:0] pa_pmv_y,
+    output wire                      prt_valid,
+    input  wire                      prt_ready,
+    output wire                      prt_half,
+    output wire                      prt_drop,
 
     output wire idle,
     output wire done
@@ -223,9 +256,18 @@ module kme_search (
   wire [                 1:0] dsp_tcol;
   wire [                 1:0] gd_release;
   wire [     `KME_WORD_W-1:0] gd_release_word;
-  wire                        fin_take;
-  wire                        fin_take_half;
   wire                        ctu_empty;
+  wire [                 1:0] half_start;
+  wire [                 1:0] half_open;
+  wire [                 1:0] half_chain;
+  wire                        half_head;
+  wire [                 5:0] half_cols;
+  wire [                 5:0] half_rows;
+  wire [2*`KME_CTU_IDX_W-1:0] half_col;
+  wire [2*`KME_CTU_IDX_W-1:0] half_row;
+  wire [                 3:0] half_slot;
+  wire [                 1:0] half_all_sent;
+  wire [                 1:0] half_quiet;
 
   kme_search_ctu u_ctu (
       .clk             (clk),
@@ -255,18 +297,27 @@ module kme_search (
       .res_ctu_valid   (res_ctu_valid),
       .res_ctu_ready   (res_ctu_ready),
       .res_ctu_nrec    (res_ctu_nrec),
-      .dsp_valid       (dsp_valid),
-      .dsp_take        (dsp_take),
-      .dsp_block_x     (dsp_block_x),
-      .dsp_block_y     (dsp_block_y),
-      .dsp_ref         (dsp_ref),
-      .dsp_index       (dsp_index),
-      .dsp_half        (dsp_half),
-      .dsp_slot        (dsp_slot),
-      .dsp_trow        (dsp_trow),
-      .dsp_tcol        (dsp_tcol),
-      .fin_valid       (fin_take),
-      .fin_half        (fin_take_half),
+      .pctu_valid      (pctu_valid),
+      .pctu_ready      (pctu_ready),
+      .pctu_half       (pctu_half),
+      .pctu_col        (pctu_col),
+      .pctu_row        (pctu_row),
+      .pctu_slot       (pctu_slot),
+      .prt_valid       (prt_valid),
+      .prt_ready       (prt_ready),
+      .prt_half        (prt_half),
+      .prt_drop        (prt_drop),
+      .half_start      (half_start),
+      .half_open       (half_open),
+      .half_chain      (half_chain),
+      .half_head       (half_head),
+      .half_cols       (half_cols),
+      .half_rows       (half_rows),
+      .half_col        (half_col),
+      .half_row        (half_row),
+      .half_slot       (half_slot),
+      .all_sent        (half_all_sent),
+      .quiet           (half_quiet),
       .empty           (ctu_empty),
       .done            (done)
   );
@@ -277,27 +328,135 @@ module kme_search (
   assign win1_gd_release_word = gd_release_word;
 
   // ---------------------------------------------------------------------------
-  // Dispatch to the lowest free context
+  // Dispatch by dependency
   // ---------------------------------------------------------------------------
-  wire [N-1:0] ctx_free = ~ctx_busy;
-  wire [N-1:0] free_pick = ctx_free & ~(ctx_free - 1'b1);
+  // A search counts as finished from its report to the results unit, which is
+  // also the cycle that the predictor unit records its vector.
+  reg        done_valid_reg;
+  reg        done_half_reg;
+  reg [11:0] done_block_x_reg;
+  reg [11:0] done_block_y_reg;
+  reg        done_ref_reg;
 
-  assign dsp_take     = dsp_valid && (ctx_free != {N{1'b0}});
+  kme_search_dispatch u_dispatch (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job_clear  (job_clear),
+      .job_stop   (job_stop),
+      .prm_two_ref(prm_two_ref),
+      .prm_spatial(prm_spatial),
+      .ctu_start  (half_start),
+      .ctu_open   (half_open),
+      .ctu_chain  (half_chain),
+      .ctu_head   (half_head),
+      .ctu_cols   (half_cols),
+      .ctu_rows   (half_rows),
+      .ctu_col    (half_col),
+      .ctu_row    (half_row),
+      .ctu_slot   (half_slot),
+      .dsp_valid  (dsp_valid),
+      .dsp_take   (dsp_take),
+      .dsp_block_x(dsp_block_x),
+      .dsp_block_y(dsp_block_y),
+      .dsp_ref    (dsp_ref),
+      .dsp_index  (dsp_index),
+      .dsp_half   (dsp_half),
+      .dsp_slot   (dsp_slot),
+      .dsp_trow   (dsp_trow),
+      .dsp_tcol   (dsp_tcol),
+      .fin_valid  (done_valid_reg),
+      .fin_half   (done_half_reg),
+      .fin_trow   (done_block_y_reg[5:4]),
+      .fin_tcol   (done_block_x_reg[5:4]),
+      .fin_ref    (done_ref_reg),
+      .all_sent   (half_all_sent),
+      .quiet      (half_quiet)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Context reservation and predictor query
+  // ---------------------------------------------------------------------------
+  // The lowest free context is reserved at dispatch and reads its current
+  // tile while the query is out. The answer returns KME_PRED_LAT cycles after
+  // the query transfer and is routed by the context number carried along.
+  localparam PL = `KME_PRED_LAT;
+
+  wire [    N-1:0] ctx_free = ~ctx_busy;
+  wire [    N-1:0] free_pick = ctx_free & ~(ctx_free - 1'b1);
+  wire [   CW-1:0] free_ctx = encode(free_pick);
+
+  reg              query_valid_reg;
+  reg              query_half_reg;
+  reg  [      1:0] query_slot_reg;
+  reg  [     11:0] query_block_x_reg;
+  reg  [     11:0] query_block_y_reg;
+  reg              query_ref_reg;
+  reg  [   CW-1:0] query_ctx_reg;
+  reg  [   PL-1:0] answer_due_reg;
+  reg  [PL*CW-1:0] answer_ctx_reg;
+
+  wire             query_done = query_valid_reg && pq_ready;
+  wire             query_free = !query_valid_reg || pq_ready;
+
+  assign dsp_take     = dsp_valid && (ctx_free != {N{1'b0}}) && query_free;
   assign ctx_dispatch = dsp_take ? free_pick : {N{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      query_valid_reg <= 1'b0;
+      answer_due_reg  <= {PL{1'b0}};
+    end else begin
+      if (dsp_take) query_valid_reg <= 1'b1;
+      else if (pq_ready) query_valid_reg <= 1'b0;
+      answer_due_reg <= {answer_due_reg[PL-2:0], query_done};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dsp_take) begin
+      query_half_reg    <= dsp_half;
+      query_slot_reg    <= dsp_slot;
+      query_block_x_reg <= dsp_block_x;
+      query_block_y_reg <= dsp_block_y;
+      query_ref_reg     <= dsp_ref;
+      query_ctx_reg     <= free_ctx;
+    end
+    answer_ctx_reg <= {answer_ctx_reg[(PL-1)*CW-1:0], query_ctx_reg};
+  end
+
+  assign pq_valid   = query_valid_reg;
+  assign pq_half    = query_half_reg;
+  assign pq_slot    = query_slot_reg;
+  assign pq_block_x = query_block_x_reg;
+  assign pq_block_y = query_block_y_reg;
+  assign pq_ref     = query_ref_reg;
+
+  wire [         CW-1:0] answer_ctx = answer_ctx_reg[(PL-1)*CW+:CW];
+  wire                   answer_valid = pa_valid && answer_due_reg[PL-1];
+
+  // Predictors that the job leaves off are masked here as well
+  wire [`KME_PRED_N-1:0] avail_mask;
+
+  assign avail_mask[`KME_PRED_LEFT]   = prm_spatial;
+  assign avail_mask[`KME_PRED_ABOVE]  = prm_spatial;
+  assign avail_mask[`KME_PRED_ARIGHT] = prm_spatial;
+  assign avail_mask[`KME_PRED_COLOC]  = prm_coloc;
+
+  wire [`KME_PRED_N-1:0] answer_avail = pa_avail & avail_mask;
 
   // ---------------------------------------------------------------------------
   // Current tile reads
   // ---------------------------------------------------------------------------
-  reg           cb_valid_reg;
-  reg  [   1:0] cb_slot_reg;
-  reg  [   1:0] cb_trow_reg;
-  reg  [   1:0] cb_tcol_reg;
-  reg  [CW-1:0] cb_ctx_reg;
-  reg  [CW-1:0] cb_first_reg;
+  reg                    cb_valid_reg;
+  reg  [            1:0] cb_slot_reg;
+  reg  [            1:0] cb_trow_reg;
+  reg  [            1:0] cb_tcol_reg;
+  reg  [         CW-1:0] cb_ctx_reg;
+  reg  [         CW-1:0] cb_first_reg;
 
-  wire          cb_load = (!cb_valid_reg || cb_rd_ready) && (cbq_valid != {N{1'b0}});
-  wire [ N-1:0] cb_pick = rr_pick(cbq_valid, cb_first_reg);
-  wire [CW-1:0] cb_pick_ctx = encode(cb_pick);
+  wire                   cb_load = (!cb_valid_reg || cb_rd_ready) && (cbq_valid != {N{1'b0}});
+  wire [          N-1:0] cb_pick = rr_pick(cbq_valid, cb_first_reg);
+  wire [         CW-1:0] cb_pick_ctx = encode(cb_pick);
 
   assign cbq_grant = cb_load ? cb_pick : {N{1'b0}};
 
@@ -382,6 +541,18 @@ module kme_search (
           .dsp_trow   (dsp_trow),
           .dsp_tcol   (dsp_tcol),
           .busy       (ctx_busy[g]),
+          .pa_valid   (answer_valid && (answer_ctx == g[CW-1:0])),
+          .pa_avail   (answer_avail),
+          .pa_left_x  (pa_left_x),
+          .pa_left_y  (pa_left_y),
+          .pa_above_x (pa_above_x),
+          .pa_above_y (pa_above_y),
+          .pa_aright_x(pa_aright_x),
+          .pa_aright_y(pa_aright_y),
+          .pa_coloc_x (pa_coloc_x),
+          .pa_coloc_y (pa_coloc_y),
+          .pa_pmv_x   (pa_pmv_x),
+          .pa_pmv_y   (pa_pmv_y),
           .cbq_valid  (cbq_valid[g]),
           .cbq_grant  (cbq_grant[g]),
           .cbq_slot   (cbq_slot[g*2+:2]),
@@ -543,12 +714,7 @@ module kme_search (
   // A finished context holds its result until it is picked, so searches that
   // end in the same cycle leave one per cycle in round-robin order.
   reg  [            CW-1:0] fin_first_reg;
-  reg                       done_valid_reg;
-  reg                       done_half_reg;
   reg  [`KME_REC_IDX_W-1:0] done_index_reg;
-  reg  [              11:0] done_block_x_reg;
-  reg  [              11:0] done_block_y_reg;
-  reg                       done_ref_reg;
   reg  [   `KME_MV_X_W-1:0] done_mv_x_reg;
   reg  [   `KME_MV_Y_W-1:0] done_mv_y_reg;
   reg  [    `KME_SAD_W-1:0] done_sad_reg;
@@ -558,9 +724,9 @@ module kme_search (
   wire [             N-1:0] fin_pick = rr_pick(fin_valid, fin_first_reg);
   wire [            CW-1:0] fin_ctx = encode(fin_pick);
 
-  assign fin_grant     = fin_pick;
-  assign fin_take      = (fin_valid != {N{1'b0}});
-  assign fin_take_half = fin_half[fin_ctx];
+  wire                      fin_take = (fin_valid != {N{1'b0}});
+
+  assign fin_grant = fin_pick;
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin

@@ -1,5 +1,5 @@
 // =============================================================================
-// kme_search_ctu.v : CTU tracking, result allocation, dispatch order, release
+// kme_search_ctu.v : CTU tracking, allocation, retire and release
 // =============================================================================
 `include "kme_defs.vh"
 
@@ -42,21 +42,30 @@ module kme_search_ctu (
     input  wire                    res_ctu_ready,
     output wire [`KME_REC_IDX_W:0] res_ctu_nrec,
 
-    // Searches in record order
-    output wire                      dsp_valid,
-    input  wire                      dsp_take,
-    output wire [              11:0] dsp_block_x,
-    output wire [              11:0] dsp_block_y,
-    output wire                      dsp_ref,
-    output wire [`KME_REC_IDX_W-1:0] dsp_index,
-    output wire                      dsp_half,
-    output wire [               1:0] dsp_slot,
-    output wire [               1:0] dsp_trow,
-    output wire [               1:0] dsp_tcol,
+    // CTU entry and retire at the predictor unit
+    output wire                      pctu_valid,
+    input  wire                      pctu_ready,
+    output wire                      pctu_half,
+    output wire [`KME_CTU_IDX_W-1:0] pctu_col,
+    output wire [`KME_CTU_IDX_W-1:0] pctu_row,
+    output wire [               1:0] pctu_slot,
+    output wire                      prt_valid,
+    input  wire                      prt_ready,
+    output wire                      prt_half,
+    output wire                      prt_drop,
 
-    // Searches handed to the results unit
-    input wire fin_valid,
-    input wire fin_half,
+    // Halves seen by the dispatcher
+    output wire [                 1:0] half_start,
+    output wire [                 1:0] half_open,
+    output wire [                 1:0] half_chain,
+    output wire                        half_head,
+    output wire [                 5:0] half_cols,
+    output wire [                 5:0] half_rows,
+    output wire [2*`KME_CTU_IDX_W-1:0] half_col,
+    output wire [2*`KME_CTU_IDX_W-1:0] half_row,
+    output wire [                 3:0] half_slot,
+    input  wire [                 1:0] all_sent,
+    input  wire [                 1:0] quiet,
 
     output wire empty,
     output wire done
@@ -69,6 +78,7 @@ module kme_search_ctu (
   // ---------------------------------------------------------------------------
   // Entry storage, two CTUs in search
   // ---------------------------------------------------------------------------
+  // CTU number k is kept in entry k mod 2, which is also its results half.
   reg  [   1:0] count_reg;
   reg  [   1:0] count_next;
   reg           head_reg;
@@ -78,21 +88,16 @@ module kme_search_ctu (
 
   reg           alloc_reg                      [0:1];
   reg           alloc_next                     [0:1];
+  reg           accepted_reg                   [0:1];
+  reg           accepted_next                  [0:1];
   reg           ready_reg                      [0:1];
   reg           ready_next                     [0:1];
-  reg           all_sent_reg                   [0:1];
-  reg           all_sent_next                  [0:1];
-  reg  [NW-1:0] sent_reg                       [0:1];
-  reg  [NW-1:0] sent_next                      [0:1];
-  reg  [NW-1:0] finished_reg                   [0:1];
-  reg  [NW-1:0] finished_next                  [0:1];
 
   reg  [CW-1:0] col_reg                        [0:1];
   reg  [CW-1:0] row_reg                        [0:1];
   reg           row_last_reg                   [0:1];
   reg           last_reg                       [0:1];
   reg  [   1:0] slot_reg                       [0:1];
-  reg           half_reg                       [0:1];
   reg  [   2:0] cols_reg                       [0:1];
   reg  [   2:0] rows_reg                       [0:1];
   reg  [WW-1:0] ready_word_reg                 [0:1];
@@ -111,10 +116,12 @@ module kme_search_ctu (
   wire take = ctu_valid && ctu_ready;
   wire [`KME_WIDTH_W-1:0] remain_x = prm_width - {1'b0, ctu_col, 6'd0};
   wire [`KME_WIDTH_W-1:0] remain_y = {1'b0, prm_height} - {1'b0, ctu_row, 6'd0};
-  wire [           2:0] take_cols = (remain_x[`KME_WIDTH_W-1:6] != 0) ? 3'd4 :
-                                    {1'b0, remain_x[5:4]} + {2'd0, remain_x[3:0] != 4'd0};
-  wire [           2:0] take_rows = (remain_y[`KME_WIDTH_W-1:6] != 0) ? 3'd4 :
-                                    {1'b0, remain_y[5:4]} + {2'd0, remain_y[3:0] != 4'd0};
+  wire remain_x_full = (remain_x[`KME_WIDTH_W-1:6] != 0);
+  wire remain_y_full = (remain_y[`KME_WIDTH_W-1:6] != 0);
+  wire [2:0] remain_x_blocks = {1'b0, remain_x[5:4]} + {2'd0, remain_x[3:0] != 4'd0};
+  wire [2:0] remain_y_blocks = {1'b0, remain_y[5:4]} + {2'd0, remain_y[3:0] != 4'd0};
+  wire [2:0] take_cols = remain_x_full ? 3'd4 : remain_x_blocks;
+  wire [2:0] take_rows = remain_y_full ? 3'd4 : remain_y_blocks;
   wire [`KME_XE_W-1:0] take_x = {1'b0, ctu_col, 6'd0};
   // Only the word index of these two columns is kept
   // verilator lint_off UNUSEDSIGNAL
@@ -124,7 +131,6 @@ module kme_search_ctu (
 
   assign ctu_ready = (count_reg != 2'd2) && !job_stop && !job_clear;
 
-
   always @(posedge clk) begin
     if (take) begin
       col_reg[tail]        <= ctu_col;
@@ -132,7 +138,6 @@ module kme_search_ctu (
       row_last_reg[tail]   <= ctu_row_last;
       last_reg[tail]       <= ctu_last;
       slot_reg[tail]       <= number_reg;
-      half_reg[tail]       <= number_reg[0];
       cols_reg[tail]       <= take_cols;
       rows_reg[tail]       <= take_rows;
       ready_word_reg[tail] <= take_ready_x[`KME_XE_W-1:4];
@@ -149,10 +154,14 @@ module kme_search_ctu (
   integer       e;
 
   always @* begin
-    for (e = 0; e < 2; e = e + 1) begin
-      ready_now[e] = entry_valid[e] && cb_slot_full[slot_reg[e]] &&
-                     (win0_gd_band == row_reg[e]) && (win0_gd_mid > ready_word_reg[e]) &&
-                     (!prm_two_ref || ((win1_gd_band == row_reg[e]) && (win1_gd_mid > ready_word_reg[e])));
+    for (e = 0; e < 2; e = e + 1) begin : readiness
+      reg slot_ready;
+      reg win0_ready;
+      reg win1_ready;
+      slot_ready   = cb_slot_full[slot_reg[e]];
+      win0_ready   = (win0_gd_band == row_reg[e]) && (win0_gd_mid > ready_word_reg[e]);
+      win1_ready   = (win1_gd_band == row_reg[e]) && (win1_gd_mid > ready_word_reg[e]);
+      ready_now[e] = entry_valid[e] && slot_ready && win0_ready && (!prm_two_ref || win1_ready);
     end
   end
 
@@ -167,56 +176,51 @@ module kme_search_ctu (
   reg [NW-1:0] offer_nrec_next;
 
   wire offer_pick = alloc_reg[head_reg] ? other : head_reg;
-  wire          offer_want = (entry_valid[head_reg] && !alloc_reg[head_reg]) ||
-                             (entry_valid[other] && !alloc_reg[other]);
+  wire offer_head = entry_valid[head_reg] && !alloc_reg[head_reg];
+  wire offer_other = entry_valid[other] && !alloc_reg[other];
+  wire offer_want = offer_head || offer_other;
   wire [2:0] offer_cols = cols_reg[offer_pick];
   wire [2:0] offer_rows = rows_reg[offer_pick];
-  wire [   4:0] offer_blocks = ({5{offer_rows[0]}} & {2'd0, offer_cols}) +
-                               ({5{offer_rows[1]}} & {1'd0, offer_cols, 1'b0}) +
-                               ({5{offer_rows[2]}} & {offer_cols[2:0], 2'b00});
+  wire [4:0] offer_blocks = ({5{offer_rows[0]}} & {2'd0, offer_cols}) +
+                            ({5{offer_rows[1]}} & {1'd0, offer_cols, 1'b0}) +
+                            ({5{offer_rows[2]}} & {offer_cols[2:0], 2'b00});
   wire offer_done = offer_valid_reg && res_ctu_ready;
 
   // ---------------------------------------------------------------------------
-  // Dispatch order
+  // Entry at the predictor unit
   // ---------------------------------------------------------------------------
-  reg [1:0] bi_reg;
-  reg [1:0] bi_next;
-  reg [1:0] bj_reg;
-  reg [1:0] bj_next;
-  reg ref_reg;
-  reg ref_next;
-  reg [`KME_REC_IDX_W-1:0] index_reg;
-  reg [`KME_REC_IDX_W-1:0] index_next;
+  reg pred_valid_reg;
+  reg pred_valid_next;
+  reg pred_entry_reg;
+  reg pred_entry_next;
 
-  wire send_pick = all_sent_reg[head_reg] ? other : head_reg;
-  wire       send_want = (entry_valid[head_reg] && !all_sent_reg[head_reg]) ||
-                         (entry_valid[other] && !all_sent_reg[other]);
-  wire send_last_ref = !prm_two_ref || ref_reg;
-  wire send_last_col = ({1'b0, bj_reg} == cols_reg[send_pick] - 3'd1);
-  wire send_last_row = ({1'b0, bi_reg} == rows_reg[send_pick] - 3'd1);
-  wire send_last = send_last_ref && send_last_col && send_last_row;
-
-  wire send_ready = alloc_reg[send_pick] && ready_reg[send_pick];
-
-  assign dsp_valid   = send_want && send_ready && !job_stop;
-  assign dsp_block_x = {col_reg[send_pick], bj_reg, 4'd0};
-  assign dsp_block_y = {row_reg[send_pick], bi_reg, 4'd0};
-  assign dsp_ref     = ref_reg;
-  assign dsp_index   = index_reg;
-  assign dsp_half    = half_reg[send_pick];
-  assign dsp_slot    = slot_reg[send_pick];
-  assign dsp_trow    = bi_reg;
-  assign dsp_tcol    = bj_reg;
+  wire pred_pick = accepted_reg[head_reg] ? other : head_reg;
+  wire pred_head = entry_valid[head_reg] && !accepted_reg[head_reg];
+  wire pred_other = entry_valid[other] && !accepted_reg[other];
+  wire pred_want = pred_head || pred_other;
+  wire pred_done = pred_valid_reg && pctu_ready;
 
   // ---------------------------------------------------------------------------
-  // Completion of the oldest CTU
+  // Retire of the oldest CTU
   // ---------------------------------------------------------------------------
-  wire fin_entry = (half_reg[head_reg] == fin_half) ? head_reg : other;
-  wire head_quiet = (finished_reg[head_reg] == sent_reg[head_reg]);
-  wire head_done = entry_valid[head_reg] && all_sent_reg[head_reg] && head_quiet;
-  wire head_drop = entry_valid[head_reg] && job_stop && !all_sent_reg[head_reg] && head_quiet &&
-                   !(offer_valid_reg && (offer_entry_reg == head_reg));
-  wire pop = head_done || head_drop;
+  // A retire goes to the predictor unit for every CTU that it accepted. The
+  // releases follow the retire transfer, so the next band of the fetch engine
+  // cannot start before the predictor unit holds the row's bottom vectors.
+  wire head_offers = (offer_valid_reg && (offer_entry_reg == head_reg)) ||
+                     (pred_valid_reg && (pred_entry_reg == head_reg));
+  wire head_done = entry_valid[head_reg] && all_sent[head_reg] && quiet[head_reg];
+  wire head_drop = entry_valid[head_reg] && job_stop && !all_sent[head_reg] && quiet[head_reg] &&
+                   !head_offers;
+
+  reg retire_valid_reg;
+  reg retire_valid_next;
+  reg retire_drop_reg;
+  reg retire_drop_next;
+
+  wire retire_done = retire_valid_reg && prt_ready;
+  wire retire_start = !retire_valid_reg && (head_done || (head_drop && accepted_reg[head_reg]));
+  wire drop_silent = !retire_valid_reg && head_drop && !accepted_reg[head_reg];
+  wire pop = retire_done || drop_silent;
 
   reg cb_release_reg;
   reg cb_release_next;
@@ -235,29 +239,27 @@ module kme_search_ctu (
   // Next state
   // ---------------------------------------------------------------------------
   always @* begin
-    count_next       = count_reg + {1'b0, take} - {1'b0, pop};
-    head_next        = head_reg ^ pop;
-    number_next      = number_reg + {1'b0, take};
-    offer_valid_next = offer_valid_reg;
-    offer_entry_next = offer_entry_reg;
-    offer_nrec_next  = offer_nrec_reg;
-    bi_next          = bi_reg;
-    bj_next          = bj_reg;
-    ref_next         = ref_reg;
-    index_next       = index_reg;
-    cb_release_next  = 1'b0;
-    cb_slot_next     = cb_slot_reg;
-    gd_release_next  = 2'b00;
-    gd_word_next     = gd_word_reg;
-    row_release_next = 1'b0;
-    done_next        = done_reg;
+    count_next        = count_reg + {1'b0, take} - {1'b0, pop};
+    head_next         = head_reg ^ pop;
+    number_next       = number_reg + {1'b0, take};
+    offer_valid_next  = offer_valid_reg;
+    offer_entry_next  = offer_entry_reg;
+    offer_nrec_next   = offer_nrec_reg;
+    pred_valid_next   = pred_valid_reg;
+    pred_entry_next   = pred_entry_reg;
+    retire_valid_next = retire_valid_reg;
+    retire_drop_next  = retire_drop_reg;
+    cb_release_next   = 1'b0;
+    cb_slot_next      = cb_slot_reg;
+    gd_release_next   = 2'b00;
+    gd_word_next      = gd_word_reg;
+    row_release_next  = 1'b0;
+    done_next         = done_reg;
 
     for (e = 0; e < 2; e = e + 1) begin
       alloc_next[e]    = alloc_reg[e];
+      accepted_next[e] = accepted_reg[e];
       ready_next[e]    = ready_reg[e] || ready_now[e];
-      all_sent_next[e] = all_sent_reg[e];
-      sent_next[e]     = sent_reg[e];
-      finished_next[e] = finished_reg[e];
     end
 
     // Allocation handshake
@@ -270,104 +272,84 @@ module kme_search_ctu (
       offer_nrec_next  = {{(NW - 5) {1'b0}}, offer_blocks} << prm_two_ref;
     end
 
-    // Dispatch
-    if (dsp_take) begin
-      sent_next[send_pick] = sent_reg[send_pick] + 1'b1;
-      index_next           = index_reg + 1'b1;
-      if (!send_last_ref) begin
-        ref_next = 1'b1;
-      end else begin
-        ref_next = 1'b0;
-        if (!send_last_col) begin
-          bj_next = bj_reg + 2'd1;
-        end else begin
-          bj_next = 2'd0;
-          bi_next = bi_reg + 2'd1;
-        end
-      end
-      if (send_last) begin
-        all_sent_next[send_pick] = 1'b1;
-        bi_next                  = 2'd0;
-        index_next               = {`KME_REC_IDX_W{1'b0}};
-      end
+    // Predictor unit handshake
+    if (pred_done) begin
+      pred_valid_next               = 1'b0;
+      accepted_next[pred_entry_reg] = 1'b1;
+    end else if (!pred_valid_reg && pred_want && !job_stop) begin
+      pred_valid_next = 1'b1;
+      pred_entry_next = pred_pick;
     end
 
-    if (fin_valid) finished_next[fin_entry] = finished_reg[fin_entry] + 1'b1;
-
-    // Release or drop of the oldest CTU
-    if (head_done) begin
-      cb_release_next = 1'b1;
-      cb_slot_next    = slot_reg[head_reg];
-      gd_word_next    = free_word_reg[head_reg];
-      if (row_last_reg[head_reg]) row_release_next = 1'b1;
-      else gd_release_next = {prm_two_ref, 1'b1};
-      if (last_reg[head_reg]) done_next = 1'b1;
+    // Retire, then release
+    if (retire_start) begin
+      retire_valid_next = 1'b1;
+      retire_drop_next  = !head_done;
     end
-    if (head_drop && (send_pick == head_reg)) begin
-      bi_next    = 2'd0;
-      bj_next    = 2'd0;
-      ref_next   = 1'b0;
-      index_next = {`KME_REC_IDX_W{1'b0}};
+    if (retire_done) begin
+      retire_valid_next = 1'b0;
+      if (!retire_drop_reg) begin
+        cb_release_next = 1'b1;
+        cb_slot_next    = slot_reg[head_reg];
+        gd_word_next    = free_word_reg[head_reg];
+        if (row_last_reg[head_reg]) row_release_next = 1'b1;
+        else gd_release_next = {prm_two_ref, 1'b1};
+        if (last_reg[head_reg]) done_next = 1'b1;
+      end
     end
 
     // A new CTU starts clean
     if (take) begin
       alloc_next[tail]    = 1'b0;
+      accepted_next[tail] = 1'b0;
       ready_next[tail]    = 1'b0;
-      all_sent_next[tail] = 1'b0;
-      sent_next[tail]     = {NW{1'b0}};
-      finished_next[tail] = {NW{1'b0}};
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
-      count_reg       <= 2'd0;
-      head_reg        <= 1'b0;
-      number_reg      <= 2'd0;
-      offer_valid_reg <= 1'b0;
-      offer_entry_reg <= 1'b0;
-      offer_nrec_reg  <= {NW{1'b0}};
-      bi_reg          <= 2'd0;
-      bj_reg          <= 2'd0;
-      ref_reg         <= 1'b0;
-      index_reg       <= {`KME_REC_IDX_W{1'b0}};
-      cb_release_reg  <= 1'b0;
-      cb_slot_reg     <= 2'd0;
-      gd_release_reg  <= 2'b00;
-      gd_word_reg     <= {WW{1'b0}};
-      row_release_reg <= 1'b0;
-      done_reg        <= 1'b0;
+      count_reg        <= 2'd0;
+      head_reg         <= 1'b0;
+      number_reg       <= 2'd0;
+      offer_valid_reg  <= 1'b0;
+      offer_entry_reg  <= 1'b0;
+      offer_nrec_reg   <= {NW{1'b0}};
+      pred_valid_reg   <= 1'b0;
+      pred_entry_reg   <= 1'b0;
+      retire_valid_reg <= 1'b0;
+      retire_drop_reg  <= 1'b0;
+      cb_release_reg   <= 1'b0;
+      cb_slot_reg      <= 2'd0;
+      gd_release_reg   <= 2'b00;
+      gd_word_reg      <= {WW{1'b0}};
+      row_release_reg  <= 1'b0;
+      done_reg         <= 1'b0;
       for (e = 0; e < 2; e = e + 1) begin
         alloc_reg[e]    <= 1'b0;
+        accepted_reg[e] <= 1'b0;
         ready_reg[e]    <= 1'b0;
-        all_sent_reg[e] <= 1'b0;
-        sent_reg[e]     <= {NW{1'b0}};
-        finished_reg[e] <= {NW{1'b0}};
       end
     end else begin
-      count_reg       <= count_next;
-      head_reg        <= head_next;
-      number_reg      <= number_next;
-      offer_valid_reg <= offer_valid_next;
-      offer_entry_reg <= offer_entry_next;
-      offer_nrec_reg  <= offer_nrec_next;
-      bi_reg          <= bi_next;
-      bj_reg          <= bj_next;
-      ref_reg         <= ref_next;
-      index_reg       <= index_next;
-      cb_release_reg  <= cb_release_next;
-      cb_slot_reg     <= cb_slot_next;
-      gd_release_reg  <= gd_release_next;
-      gd_word_reg     <= gd_word_next;
-      row_release_reg <= row_release_next;
-      done_reg        <= done_next;
+      count_reg        <= count_next;
+      head_reg         <= head_next;
+      number_reg       <= number_next;
+      offer_valid_reg  <= offer_valid_next;
+      offer_entry_reg  <= offer_entry_next;
+      offer_nrec_reg   <= offer_nrec_next;
+      pred_valid_reg   <= pred_valid_next;
+      pred_entry_reg   <= pred_entry_next;
+      retire_valid_reg <= retire_valid_next;
+      retire_drop_reg  <= retire_drop_next;
+      cb_release_reg   <= cb_release_next;
+      cb_slot_reg      <= cb_slot_next;
+      gd_release_reg   <= gd_release_next;
+      gd_word_reg      <= gd_word_next;
+      row_release_reg  <= row_release_next;
+      done_reg         <= done_next;
       for (e = 0; e < 2; e = e + 1) begin
         alloc_reg[e]    <= alloc_next[e];
+        accepted_reg[e] <= accepted_next[e];
         ready_reg[e]    <= ready_next[e];
-        all_sent_reg[e] <= all_sent_next[e];
-        sent_reg[e]     <= sent_next[e];
-        finished_reg[e] <= finished_next[e];
       end
     end
   end
@@ -377,6 +359,14 @@ module kme_search_ctu (
   // ---------------------------------------------------------------------------
   assign res_ctu_valid    = offer_valid_reg;
   assign res_ctu_nrec     = offer_nrec_reg;
+  assign pctu_valid       = pred_valid_reg;
+  assign pctu_half        = pred_entry_reg;
+  assign pctu_col         = col_reg[pred_entry_reg];
+  assign pctu_row         = row_reg[pred_entry_reg];
+  assign pctu_slot        = slot_reg[pred_entry_reg];
+  assign prt_valid        = retire_valid_reg;
+  assign prt_half         = head_reg;
+  assign prt_drop         = retire_drop_reg;
   assign cb_release_valid = cb_release_reg;
   assign cb_release_slot  = cb_slot_reg;
   assign gd_release       = gd_release_reg;
@@ -384,5 +374,20 @@ module kme_search_ctu (
   assign row_release      = row_release_reg;
   assign empty            = (count_reg == 2'd0);
   assign done             = done_reg;
+
+  genvar h;
+  generate
+    for (h = 0; h < 2; h = h + 1) begin : g_half
+      assign half_start[h]      = take && (tail == h[0]);
+      assign half_open[h]       = entry_valid[h] && alloc_reg[h] && accepted_reg[h] && ready_reg[h];
+      assign half_chain[h]      = (count_reg == 2'd2) && (head_reg != h[0]) && (col_reg[h] != 0);
+      assign half_cols[3*h+:3]  = cols_reg[h];
+      assign half_rows[3*h+:3]  = rows_reg[h];
+      assign half_col[CW*h+:CW] = col_reg[h];
+      assign half_row[CW*h+:CW] = row_reg[h];
+      assign half_slot[2*h+:2]  = slot_reg[h];
+    end
+  endgenerate
+  assign half_head = head_reg;
 
 endmodule

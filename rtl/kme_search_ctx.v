@@ -30,6 +30,20 @@ module kme_search_ctx #(
     input  wire [               1:0] dsp_tcol,
     output wire                      busy,
 
+    // Predictor answer of the dispatched search
+    input wire                   pa_valid,
+    input wire [`KME_PRED_N-1:0] pa_avail,
+    input wire [`KME_MV_X_W-1:0] pa_left_x,
+    input wire [`KME_MV_Y_W-1:0] pa_left_y,
+    input wire [`KME_MV_X_W-1:0] pa_above_x,
+    input wire [`KME_MV_Y_W-1:0] pa_above_y,
+    input wire [`KME_MV_X_W-1:0] pa_aright_x,
+    input wire [`KME_MV_Y_W-1:0] pa_aright_y,
+    input wire [  `KME_FV_W-1:0] pa_coloc_x,
+    input wire [  `KME_FV_W-1:0] pa_coloc_y,
+    input wire [`KME_MV_X_W-1:0] pa_pmv_x,
+    input wire [`KME_MV_Y_W-1:0] pa_pmv_y,
+
     // Current tile read
     output wire                      cbq_valid,
     input  wire                      cbq_grant,
@@ -108,7 +122,7 @@ module kme_search_ctx #(
   localparam [1:0] KIND_LARGE = 2'd1;
   localparam [1:0] KIND_SMALL = 2'd2;
 
-  localparam [2:0] LAST_PRED = 3'd0;
+  localparam [2:0] LAST_PRED = 3'd4;
   localparam [2:0] LAST_LARGE = 3'd7;
   localparam [2:0] LAST_SMALL = 3'd3;
 
@@ -120,7 +134,9 @@ module kme_search_ctx #(
 
   localparam XW = `KME_MV_X_W;
   localparam YW = `KME_MV_Y_W;
+  localparam FW = `KME_FV_W;
   localparam SW = 14;
+  localparam PN = `KME_PRED_N;
 
   // ---------------------------------------------------------------------------
   // Diamond offsets in evaluation order
@@ -186,6 +202,10 @@ module kme_search_ctx #(
   reg cbq_pend_next;
   reg cur_wait_reg;
   reg cur_wait_next;
+  reg cur_have_reg;
+  reg cur_have_next;
+  reg answer_wait_reg;
+  reg answer_wait_next;
   reg [1:0] kind_reg;
   reg [1:0] kind_next;
   reg [2:0] k_reg;
@@ -253,43 +273,125 @@ module kme_search_ctx #(
   reg [2:0] sh_dy_reg;
 
   // ---------------------------------------------------------------------------
+  // Predictor answer
+  // ---------------------------------------------------------------------------
+  // Predictors 1 to 4 of the round (left, above, above-right, co-located) are
+  // compared as 16-bit vectors, zero when unavailable. Only a kept predictor
+  // inside the window is evaluated, and then it fits the vector width.
+  wire [   PN-1:0] answer_avail = pa_avail;
+  wire [PN*FW-1:0] answer_x;
+  wire [PN*FW-1:0] answer_y;
+  wire [   PN-1:0] answer_keep;
+  wire [   PN-1:0] answer_outside;
+
+  assign answer_x[`KME_PRED_LEFT*FW+:FW]   = {{(FW - XW) {pa_left_x[XW-1]}}, pa_left_x};
+  assign answer_y[`KME_PRED_LEFT*FW+:FW]   = {{(FW - YW) {pa_left_y[YW-1]}}, pa_left_y};
+  assign answer_x[`KME_PRED_ABOVE*FW+:FW]  = {{(FW - XW) {pa_above_x[XW-1]}}, pa_above_x};
+  assign answer_y[`KME_PRED_ABOVE*FW+:FW]  = {{(FW - YW) {pa_above_y[YW-1]}}, pa_above_y};
+  assign answer_x[`KME_PRED_ARIGHT*FW+:FW] = {{(FW - XW) {pa_aright_x[XW-1]}}, pa_aright_x};
+  assign answer_y[`KME_PRED_ARIGHT*FW+:FW] = {{(FW - YW) {pa_aright_y[YW-1]}}, pa_aright_y};
+  assign answer_x[`KME_PRED_COLOC*FW+:FW]  = pa_coloc_x;
+  assign answer_y[`KME_PRED_COLOC*FW+:FW]  = pa_coloc_y;
+
+  wire [FW-1:0] range_x_pos = {{(FW - `KME_RX_W) {1'b0}}, prm_range_x};
+  wire [FW-1:0] range_y_pos = {{(FW - `KME_RY_W) {1'b0}}, prm_range_y};
+  wire [FW-1:0] range_x_neg = ~range_x_pos + 1'b1;
+  wire [FW-1:0] range_y_neg = ~range_y_pos + 1'b1;
+
+  genvar n;
+  genvar m;
+  generate
+    for (n = 0; n < PN; n = n + 1) begin : g_answer
+      wire [FW-1:0] vec_x = answer_avail[n] ? answer_x[n*FW+:FW] : {FW{1'b0}};
+      wire [FW-1:0] vec_y = answer_avail[n] ? answer_y[n*FW+:FW] : {FW{1'b0}};
+      wire          is_zero = (vec_x == {FW{1'b0}}) && (vec_y == {FW{1'b0}});
+      wire [PN-1:0] same_as;
+
+      for (m = 0; m < PN; m = m + 1) begin : g_earlier
+        if (m < n) begin : g_compare
+          wire [FW-1:0] earlier_x = answer_avail[m] ? answer_x[m*FW+:FW] : {FW{1'b0}};
+          wire [FW-1:0] earlier_y = answer_avail[m] ? answer_y[m*FW+:FW] : {FW{1'b0}};
+          assign same_as[m] = (vec_x == earlier_x) && (vec_y == earlier_y);
+        end else begin : g_later
+          assign same_as[m] = 1'b0;
+        end
+      end
+
+      wire right_of_window = $signed(vec_x) > $signed(range_x_pos);
+      wire left_of_window = $signed(vec_x) < $signed(range_x_neg);
+      wire below_window = $signed(vec_y) > $signed(range_y_pos);
+      wire above_window = $signed(vec_y) < $signed(range_y_neg);
+
+      assign answer_keep[n]    = answer_avail[n] && !is_zero && (same_as == {PN{1'b0}});
+      assign answer_outside[n] = right_of_window || left_of_window || below_window || above_window;
+    end
+  endgenerate
+
+  reg  [PN*XW-1:0] pred_x_reg;
+  reg  [PN*YW-1:0] pred_y_reg;
+  reg  [   PN-1:0] pred_keep_reg;
+  reg  [   PN-1:0] pred_outside_reg;
+  reg  [   XW-1:0] pmv_x_reg;
+  reg  [   YW-1:0] pmv_y_reg;
+  wire [PN*XW-1:0] answer_x_short;
+  wire [PN*YW-1:0] answer_y_short;
+
+  generate
+    for (n = 0; n < PN; n = n + 1) begin : g_short
+      assign answer_x_short[n*XW+:XW] = answer_x[n*FW+:XW];
+      assign answer_y_short[n*YW+:YW] = answer_y[n*FW+:YW];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (pa_valid) begin
+      pred_x_reg       <= answer_x_short;
+      pred_y_reg       <= answer_y_short;
+      pred_keep_reg    <= answer_keep;
+      pred_outside_reg <= answer_outside;
+      pmv_x_reg        <= pa_pmv_x;
+      pmv_y_reg        <= pa_pmv_y;
+    end
+  end
+
+  // Round point k is zero for k = 0 and predictor k - 1 after it
+  wire [(PN+1)*XW-1:0] round_x = {pred_x_reg, {XW{1'b0}}};
+  wire [(PN+1)*YW-1:0] round_y = {pred_y_reg, {YW{1'b0}}};
+  wire [PN:0] round_keep = {pred_keep_reg, 1'b1};
+  wire [PN:0] round_outside = {pred_outside_reg, 1'b0};
+
+  // ---------------------------------------------------------------------------
   // Candidate point of the scan
   // ---------------------------------------------------------------------------
-  // The zero predictor is the only candidate of the predictor round.
   wire [5:0] scan_offset = offset(kind_reg, k_reg);
   wire [2:0] scan_off_x = scan_offset[5:3];
   wire [2:0] scan_off_y = scan_offset[2:0];
-  wire        [     XW-1:0] cand_x = (kind_reg == KIND_PRED) ? {XW{1'b0}} :
-                                     center_x_reg + {{(XW-3){scan_off_x[2]}}, scan_off_x};
-  wire        [     YW-1:0] cand_y = (kind_reg == KIND_PRED) ? {YW{1'b0}} :
-                                     center_y_reg + {{(YW-3){scan_off_y[2]}}, scan_off_y};
+  wire in_pred_round = (kind_reg == KIND_PRED);
+  wire [XW-1:0] diamond_x = center_x_reg + {{(XW - 3) {scan_off_x[2]}}, scan_off_x};
+  wire [YW-1:0] diamond_y = center_y_reg + {{(YW - 3) {scan_off_y[2]}}, scan_off_y};
+  wire [XW-1:0] cand_x = in_pred_round ? round_x[k_reg*XW+:XW] : diamond_x;
+  wire [YW-1:0] cand_y = in_pred_round ? round_y[k_reg*YW+:YW] : diamond_y;
 
-  wire [XW:0] cand_x_wide = {cand_x[XW-1], cand_x};
-  wire [YW:0] cand_y_wide = {cand_y[YW-1], cand_y};
-  wire [XW:0] range_x_wide = {{(XW + 1 - `KME_RX_W) {1'b0}}, prm_range_x};
-  wire [XW:0] range_x_neg = ~range_x_wide + 1'b1;
-  wire [YW:0] range_y_wide = {{(YW + 1 - `KME_RY_W) {1'b0}}, prm_range_y};
-  wire [YW:0] range_y_neg = ~range_y_wide + 1'b1;
-  wire cand_outside = ($signed(
-      cand_x_wide
-  ) > $signed(
-      range_x_wide
-  )) || ($signed(
-      cand_x_wide
-  ) < $signed(
-      range_x_neg
-  )) || ($signed(
-      cand_y_wide
-  ) > $signed(
-      range_y_wide
-  )) || ($signed(
-      cand_y_wide
-  ) < $signed(
-      range_y_neg
-  ));
+  wire [XW:0] diamond_x_wide = {diamond_x[XW-1], diamond_x};
+  wire [YW:0] diamond_y_wide = {diamond_y[YW-1], diamond_y};
+  wire [XW:0] limit_x_pos = range_x_pos[XW:0];
+  wire [XW:0] limit_x_neg = range_x_neg[XW:0];
+  wire [YW:0] limit_y_pos = range_y_pos[YW:0];
+  wire [YW:0] limit_y_neg = range_y_neg[YW:0];
+  wire diamond_right = $signed(diamond_x_wide) > $signed(limit_x_pos);
+  wire diamond_left = $signed(diamond_x_wide) < $signed(limit_x_neg);
+  wire diamond_below = $signed(diamond_y_wide) > $signed(limit_y_pos);
+  wire diamond_above = $signed(diamond_y_wide) < $signed(limit_y_neg);
+  wire diamond_outside = diamond_right || diamond_left || diamond_below || diamond_above;
 
-  wire [XW-1:0] cand_mag_x = cand_x[XW-1] ? ~cand_x + 1'b1 : cand_x;
-  wire [YW-1:0] cand_mag_y = cand_y[YW-1] ? ~cand_y + 1'b1 : cand_y;
+  wire pred_skip = in_pred_round && !round_keep[k_reg];
+  wire cand_outside = in_pred_round ? round_outside[k_reg] : diamond_outside;
+
+  // Vector cost indices are taken relative to the predicted vector
+  wire [XW:0] cand_rel_x = {cand_x[XW-1], cand_x} - {pmv_x_reg[XW-1], pmv_x_reg};
+  wire [YW:0] cand_rel_y = {cand_y[YW-1], cand_y} - {pmv_y_reg[YW-1], pmv_y_reg};
+  wire [XW:0] cand_mag_x = cand_rel_x[XW] ? ~cand_rel_x + 1'b1 : cand_rel_x;
+  wire [YW:0] cand_mag_y = cand_rel_y[YW] ? ~cand_rel_y + 1'b1 : cand_rel_y;
   wire [5:0] cand_abs_x = (cand_mag_x > 63) ? 6'd63 : cand_mag_x[5:0];
   wire [5:0] cand_abs_y = (cand_mag_y > 63) ? 6'd63 : cand_mag_y[5:0];
 
@@ -304,7 +406,8 @@ module kme_search_ctx #(
                                      (kind_reg == KIND_SMALL) ? LAST_SMALL : LAST_PRED;
   wire                      scan_en = (st_reg == ST_ROUND) && load_ending && !scan_done_reg &&
                                       (!p_valid_reg || pt_grant);
-  wire scan_take = scan_en && !cand_outside && !cand_seen;
+  wire scan_use = scan_en && !pred_skip;
+  wire scan_take = scan_use && !cand_outside && !cand_seen;
 
   kme_search_visited u_visited (
       .clk    (clk),
@@ -324,10 +427,10 @@ module kme_search_ctx #(
   wire [5:0] result_offset = offset(kind_reg, sr_k);
   wire [2:0] result_off_x = result_offset[5:3];
   wire [2:0] result_off_y = result_offset[2:0];
-  wire        [     XW-1:0] result_x = (kind_reg == KIND_PRED) ? {XW{1'b0}} :
-                                       center_x_reg + {{(XW-3){result_off_x[2]}}, result_off_x};
-  wire        [     YW-1:0] result_y = (kind_reg == KIND_PRED) ? {YW{1'b0}} :
-                                       center_y_reg + {{(YW-3){result_off_y[2]}}, result_off_y};
+  wire [XW-1:0] result_diamond_x = center_x_reg + {{(XW - 3) {result_off_x[2]}}, result_off_x};
+  wire [YW-1:0] result_diamond_y = center_y_reg + {{(YW - 3) {result_off_y[2]}}, result_off_y};
+  wire [XW-1:0] result_x = in_pred_round ? round_x[sr_k*XW+:XW] : result_diamond_x;
+  wire [YW-1:0] result_y = in_pred_round ? round_y[sr_k*YW+:YW] : result_diamond_y;
   wire result_better = sr_valid && (!best_valid_reg || (sr_cost < best_cost_reg));
 
   // ---------------------------------------------------------------------------
@@ -364,32 +467,36 @@ module kme_search_ctx #(
   // ---------------------------------------------------------------------------
   // Control next state
   // ---------------------------------------------------------------------------
-  wire cur_arrive = (st_reg == ST_CUR) && cur_wait_reg && cb_rs_valid &&
-                    (cb_rs_tag == {{(`KME_TAG_W - `KME_CTX_W) {1'b0}}, CTX_ID});
+  wire [`KME_TAG_W-1:0] own_tag = {{(`KME_TAG_W - `KME_CTX_W) {1'b0}}, CTX_ID};
+  wire cur_arrive = (st_reg == ST_CUR) && cur_wait_reg && cb_rs_valid && (cb_rs_tag == own_tag);
+  wire cur_ready = cur_have_reg || cur_arrive;
+  wire answer_ready = !answer_wait_reg || pa_valid;
 
   always @* begin
-    st_next         = st_reg;
-    cbq_pend_next   = cbq_pend_reg;
-    cur_wait_next   = cur_wait_reg;
-    kind_next       = kind_reg;
-    k_next          = k_reg;
-    scan_done_next  = scan_done_reg;
-    best_valid_next = best_valid_reg;
-    improved_next   = improved_reg;
-    iter_next       = iter_reg;
-    cap_flag_next   = cap_flag_reg;
-    edge_flag_next  = edge_flag_reg;
-    early_flag_next = early_flag_reg;
-    p_valid_next    = p_valid_reg;
-    out_next        = out_reg;
-    ld_mask_next    = ld_mask_reg;
-    ld_out_next     = ld_out_reg;
-    sh_valid_next   = 1'b0;
+    st_next          = st_reg;
+    cbq_pend_next    = cbq_pend_reg;
+    cur_wait_next    = cur_wait_reg;
+    cur_have_next    = cur_have_reg;
+    answer_wait_next = answer_wait_reg;
+    kind_next        = kind_reg;
+    k_next           = k_reg;
+    scan_done_next   = scan_done_reg;
+    best_valid_next  = best_valid_reg;
+    improved_next    = improved_reg;
+    iter_next        = iter_reg;
+    cap_flag_next    = cap_flag_reg;
+    edge_flag_next   = edge_flag_reg;
+    early_flag_next  = early_flag_reg;
+    p_valid_next     = p_valid_reg;
+    out_next         = out_reg;
+    ld_mask_next     = ld_mask_reg;
+    ld_out_next      = ld_out_reg;
+    sh_valid_next    = 1'b0;
 
     // Scan and issue
     if (pt_grant) p_valid_next = 1'b0;
     if (scan_en) begin
-      if (cand_outside) edge_flag_next = 1'b1;
+      if (scan_use && cand_outside) edge_flag_next = 1'b1;
       if (scan_take) p_valid_next = 1'b1;
       if (k_reg == k_last) scan_done_next = 1'b1;
       else k_next = k_reg + 3'd1;
@@ -407,22 +514,24 @@ module kme_search_ctx #(
     case (st_reg)
       ST_IDLE: begin
         if (dsp_valid) begin
-          st_next         = ST_CUR;
-          cbq_pend_next   = 1'b1;
-          cur_wait_next   = 1'b0;
-          kind_next       = KIND_PRED;
-          k_next          = 3'd0;
-          scan_done_next  = 1'b0;
-          best_valid_next = 1'b0;
-          improved_next   = 1'b0;
-          iter_next       = {`KME_CAP_W{1'b0}};
-          cap_flag_next   = 1'b0;
-          edge_flag_next  = 1'b0;
-          early_flag_next = 1'b0;
-          p_valid_next    = 1'b0;
-          out_next        = 4'd0;
-          ld_mask_next    = 4'd0;
-          ld_out_next     = 3'd0;
+          st_next          = ST_CUR;
+          cbq_pend_next    = 1'b1;
+          cur_wait_next    = 1'b0;
+          cur_have_next    = 1'b0;
+          answer_wait_next = 1'b1;
+          kind_next        = KIND_PRED;
+          k_next           = 3'd0;
+          scan_done_next   = 1'b0;
+          best_valid_next  = 1'b0;
+          improved_next    = 1'b0;
+          iter_next        = {`KME_CAP_W{1'b0}};
+          cap_flag_next    = 1'b0;
+          edge_flag_next   = 1'b0;
+          early_flag_next  = 1'b0;
+          p_valid_next     = 1'b0;
+          out_next         = 4'd0;
+          ld_mask_next     = 4'd0;
+          ld_out_next      = 3'd0;
         end
       end
       ST_CUR: begin
@@ -432,8 +541,10 @@ module kme_search_ctx #(
         end
         if (cur_arrive) begin
           cur_wait_next = 1'b0;
-          st_next       = ST_ROUND;
+          cur_have_next = 1'b1;
         end
+        if (pa_valid) answer_wait_next = 1'b0;
+        if (cur_ready && answer_ready) st_next = ST_ROUND;
       end
       ST_ROUND: begin
         if (round_end) st_next = ST_DECIDE;
@@ -481,41 +592,45 @@ module kme_search_ctx #(
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
-      st_reg         <= ST_IDLE;
-      cbq_pend_reg   <= 1'b0;
-      cur_wait_reg   <= 1'b0;
-      kind_reg       <= KIND_PRED;
-      k_reg          <= 3'd0;
-      scan_done_reg  <= 1'b0;
-      best_valid_reg <= 1'b0;
-      improved_reg   <= 1'b0;
-      iter_reg       <= {`KME_CAP_W{1'b0}};
-      cap_flag_reg   <= 1'b0;
-      edge_flag_reg  <= 1'b0;
-      early_flag_reg <= 1'b0;
-      p_valid_reg    <= 1'b0;
-      out_reg        <= 4'd0;
-      ld_mask_reg    <= 4'd0;
-      ld_out_reg     <= 3'd0;
-      sh_valid_reg   <= 1'b0;
+      st_reg          <= ST_IDLE;
+      cbq_pend_reg    <= 1'b0;
+      cur_wait_reg    <= 1'b0;
+      cur_have_reg    <= 1'b0;
+      answer_wait_reg <= 1'b0;
+      kind_reg        <= KIND_PRED;
+      k_reg           <= 3'd0;
+      scan_done_reg   <= 1'b0;
+      best_valid_reg  <= 1'b0;
+      improved_reg    <= 1'b0;
+      iter_reg        <= {`KME_CAP_W{1'b0}};
+      cap_flag_reg    <= 1'b0;
+      edge_flag_reg   <= 1'b0;
+      early_flag_reg  <= 1'b0;
+      p_valid_reg     <= 1'b0;
+      out_reg         <= 4'd0;
+      ld_mask_reg     <= 4'd0;
+      ld_out_reg      <= 3'd0;
+      sh_valid_reg    <= 1'b0;
     end else begin
-      st_reg         <= st_next;
-      cbq_pend_reg   <= cbq_pend_next;
-      cur_wait_reg   <= cur_wait_next;
-      kind_reg       <= kind_next;
-      k_reg          <= k_next;
-      scan_done_reg  <= scan_done_next;
-      best_valid_reg <= best_valid_next;
-      improved_reg   <= improved_next;
-      iter_reg       <= iter_next;
-      cap_flag_reg   <= cap_flag_next;
-      edge_flag_reg  <= edge_flag_next;
-      early_flag_reg <= early_flag_next;
-      p_valid_reg    <= p_valid_next;
-      out_reg        <= out_next;
-      ld_mask_reg    <= ld_mask_next;
-      ld_out_reg     <= ld_out_next;
-      sh_valid_reg   <= sh_valid_next;
+      st_reg          <= st_next;
+      cbq_pend_reg    <= cbq_pend_next;
+      cur_wait_reg    <= cur_wait_next;
+      cur_have_reg    <= cur_have_next;
+      answer_wait_reg <= answer_wait_next;
+      kind_reg        <= kind_next;
+      k_reg           <= k_next;
+      scan_done_reg   <= scan_done_next;
+      best_valid_reg  <= best_valid_next;
+      improved_reg    <= improved_next;
+      iter_reg        <= iter_next;
+      cap_flag_reg    <= cap_flag_next;
+      edge_flag_reg   <= edge_flag_next;
+      early_flag_reg  <= early_flag_next;
+      p_valid_reg     <= p_valid_next;
+      out_reg         <= out_next;
+      ld_mask_reg     <= ld_mask_next;
+      ld_out_reg      <= ld_out_next;
+      sh_valid_reg    <= sh_valid_next;
     end
   end
 
@@ -531,11 +646,17 @@ module kme_search_ctx #(
   // verilator lint_on UNUSEDSIGNAL
 
 
+  // The reference selects which window's responses this context sees, so it
+  // is reset like control state even before the first search.
+  always @(posedge clk) begin
+    if (!rst_n) ref_reg <= 1'b0;
+    else if (st_reg == ST_IDLE && dsp_valid) ref_reg <= dsp_ref;
+  end
+
   always @(posedge clk) begin
     if (st_reg == ST_IDLE && dsp_valid) begin
       block_x_reg <= dsp_block_x;
       block_y_reg <= dsp_block_y;
-      ref_reg     <= dsp_ref;
       index_reg   <= dsp_index;
       half_reg    <= dsp_half;
       slot_reg    <= dsp_slot;
@@ -556,7 +677,7 @@ module kme_search_ctx #(
     if (cur_arrive) cur_tile_reg <= cb_rs_tile;
 
     if (scan_take) begin
-      p_win_reg   <= (kind_reg == KIND_PRED);
+      p_win_reg   <= in_pred_round;
       p_x_reg     <= base_x_reg + {{(SW - XW) {cand_x[XW-1]}}, cand_x};
       p_y_reg     <= base_y_reg + {{(`KME_YE_W - YW) {cand_y[YW-1]}}, cand_y};
       p_abs_x_reg <= cand_abs_x;

@@ -12,6 +12,8 @@ module kme_search_ctx_sva (
     input logic       cbq_valid,
     input logic       cbq_grant,
     input logic       cur_arrive,
+    input logic       pa_valid,
+    input logic       answer_wait_reg,
     input logic       loading,
     input logic       p_valid_reg,
     input logic       pt_grant,
@@ -48,6 +50,10 @@ module kme_search_ctx_sva (
 
   a_tile_in_cur :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) cur_arrive |-> st_reg == ST_CUR);
+
+  a_answer_expected :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
+    pa_valid |-> st_reg == ST_CUR && answer_wait_reg);
 
   a_point_grant_offered :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) pt_grant |-> p_valid_reg);

@@ -31,12 +31,10 @@ module kme_search_issue_sva (
   a_load_offered :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) (ld_grant & ~ld_valid) == '0);
 
+  wire load_onehot = $onehot0(load_grant_0) && $onehot0(load_grant_1);
+
   a_load_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) $onehot0(
-      load_grant_0
-  ) && $onehot0(
-      load_grant_1
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) load_onehot);
 
   a_port_single_user :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)

@@ -46,6 +46,18 @@ module kme_search_sva (
     input logic [`KME_REC_IDX_W:0] res_ctu_nrec,
     input logic                    res_done_valid,
 
+    input logic        pq_valid,
+    input logic        pq_ready,
+    input logic        pq_half,
+    input logic [ 1:0] pq_slot,
+    input logic [11:0] pq_block_x,
+    input logic [11:0] pq_block_y,
+    input logic        pq_ref,
+    input logic        pa_valid,
+    input logic        prt_valid,
+    input logic        prt_ready,
+    input logic        prt_drop,
+
     input logic                     dsp_take,
     input logic [   `KME_CTX_N-1:0] ctx_dispatch,
     input logic [   `KME_CTX_N-1:0] ctx_busy,
@@ -70,6 +82,7 @@ module kme_search_sva (
   localparam int CB_LAT = `KME_CB_RD_LAT;
   localparam int WIN_LAT = `KME_WIN_RD_LAT;
   localparam int ISSUE_TO_RESULT = WIN_LAT + `KME_SAD_LAT;
+  localparam int PRED_LAT = `KME_PRED_LAT;
 
   // ---------------------------------------------------------------------------
   // Handshakes
@@ -96,6 +109,12 @@ module kme_search_sva (
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
     rst_n && res_ctu_valid && !res_ctu_ready |=> res_ctu_valid && $stable(
       res_ctu_nrec
+  ));
+
+  a_query_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
+    pq_valid && !pq_ready |=> pq_valid && $stable(
+      {pq_half, pq_slot, pq_block_x, pq_block_y, pq_ref}
   ));
 
   a_win0_upper_unaligned :
@@ -129,6 +148,16 @@ module kme_search_sva (
       win1_rd_tag, WIN_LAT
   ));
 
+  a_answer_return :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
+    pq_valid && pq_ready |-> ##PRED_LAT pa_valid);
+
+  a_answer_requested :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
+    pa_valid |-> $past(
+      pq_valid && pq_ready, PRED_LAT
+  ));
+
   // ---------------------------------------------------------------------------
   // Window reads only of resident words of the searched CTU's band
   // ---------------------------------------------------------------------------
@@ -136,8 +165,8 @@ module kme_search_sva (
   wire [`KME_WORD_W-1:0] w0_upper = w0_lower + 1'b1;
   wire [`KME_WORD_W-1:0] w1_lower = win1_rd_x[`KME_XE_W-1:4];
   wire [`KME_WORD_W-1:0] w1_upper = w1_lower + 1'b1;
-  wire [ `KME_CTX_W-1:0] w0_ctx   = win0_rd_tag[`KME_CTX_W-1:0];
-  wire [ `KME_CTX_W-1:0] w1_ctx   = win1_rd_tag[`KME_CTX_W-1:0];
+  wire [ `KME_CTX_W-1:0] w0_ctx = win0_rd_tag[`KME_CTX_W-1:0];
+  wire [ `KME_CTX_W-1:0] w1_ctx = win1_rd_tag[`KME_CTX_W-1:0];
 
   a_win0_resident :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
@@ -218,6 +247,13 @@ module kme_search_sva (
 
   a_clear_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) job_clear |-> idle);
+
+  a_done_after_retire :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear) done && !$past(
+      done
+  ) |-> $past(
+      prt_valid && prt_ready && !prt_drop, 1
+  ));
 
   a_done_holds :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) rst_n && done && !job_clear |=> done);

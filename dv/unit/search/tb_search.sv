@@ -77,6 +77,38 @@ module tb_search;
   logic                       idle;
   logic                       done;
 
+  logic                       prm_spatial;
+  logic                       prm_coloc;
+  logic                       pctu_valid;
+  logic                       pctu_ready;
+  logic                       pctu_half;
+  logic [ `KME_CTU_IDX_W-1:0] pctu_col;
+  logic [ `KME_CTU_IDX_W-1:0] pctu_row;
+  logic [                1:0] pctu_slot;
+  logic                       pq_valid;
+  logic                       pq_ready;
+  logic                       pq_half;
+  logic [                1:0] pq_slot;
+  logic [               11:0] pq_block_x;
+  logic [               11:0] pq_block_y;
+  logic                       pq_ref;
+  logic                       pa_valid;
+  logic [    `KME_PRED_N-1:0] pa_avail;
+  logic [    `KME_MV_X_W-1:0] pa_left_x;
+  logic [    `KME_MV_Y_W-1:0] pa_left_y;
+  logic [    `KME_MV_X_W-1:0] pa_above_x;
+  logic [    `KME_MV_Y_W-1:0] pa_above_y;
+  logic [    `KME_MV_X_W-1:0] pa_aright_x;
+  logic [    `KME_MV_Y_W-1:0] pa_aright_y;
+  logic [      `KME_FV_W-1:0] pa_coloc_x;
+  logic [      `KME_FV_W-1:0] pa_coloc_y;
+  logic [    `KME_MV_X_W-1:0] pa_pmv_x;
+  logic [    `KME_MV_Y_W-1:0] pa_pmv_y;
+  logic                       prt_valid;
+  logic                       prt_ready;
+  logic                       prt_half;
+  logic                       prt_drop;
+
   kme_search dut (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -86,6 +118,8 @@ module tb_search;
       .prm_height          (prm_height),
       .prm_block           (`KME_BLK_16),
       .prm_two_ref         (prm_two_ref),
+      .prm_spatial         (prm_spatial),
+      .prm_coloc           (prm_coloc),
       .prm_range_x         (prm_range_x),
       .prm_range_y         (prm_range_y),
       .prm_cap             (prm_cap),
@@ -151,6 +185,35 @@ module tb_search;
       .res_done_sad        (res_done_sad),
       .res_done_cost       (res_done_cost),
       .res_done_flags      (res_done_flags),
+      .pctu_valid          (pctu_valid),
+      .pctu_ready          (pctu_ready),
+      .pctu_half           (pctu_half),
+      .pctu_col            (pctu_col),
+      .pctu_row            (pctu_row),
+      .pctu_slot           (pctu_slot),
+      .pq_valid            (pq_valid),
+      .pq_ready            (pq_ready),
+      .pq_half             (pq_half),
+      .pq_slot             (pq_slot),
+      .pq_block_x          (pq_block_x),
+      .pq_block_y          (pq_block_y),
+      .pq_ref              (pq_ref),
+      .pa_valid            (pa_valid),
+      .pa_avail            (pa_avail),
+      .pa_left_x           (pa_left_x),
+      .pa_left_y           (pa_left_y),
+      .pa_above_x          (pa_above_x),
+      .pa_above_y          (pa_above_y),
+      .pa_aright_x         (pa_aright_x),
+      .pa_aright_y         (pa_aright_y),
+      .pa_coloc_x          (pa_coloc_x),
+      .pa_coloc_y          (pa_coloc_y),
+      .pa_pmv_x            (pa_pmv_x),
+      .pa_pmv_y            (pa_pmv_y),
+      .prt_valid           (prt_valid),
+      .prt_ready           (prt_ready),
+      .prt_half            (prt_half),
+      .prt_drop            (prt_drop),
       .idle                (idle),
       .done                (done)
   );
@@ -211,6 +274,23 @@ module tb_search;
   int                        sad_cycles;
   int                        cover_finish_together;
   int                        job_cycles;
+  int                        pred_taken;
+  int                        retired;
+  bit                        pred_half_busy        [ 2];
+  int                        pred_half_free_at     [ 2];
+  bit                        queried               [ 2] [];
+  int                        report_cycle          [ 2] [];
+  int                        query_order_max;
+  int                        cover_reorder;
+  int                        cover_coloc_outside;
+  int                        cover_coloc_repeat;
+  int                        cover_answer_wait;
+  logic                      pa_pipe_valid;
+  logic [   `KME_PRED_N-1:0] pa_pipe_avail;
+  int                        pa_pipe_x             [ 4];
+  int                        pa_pipe_y             [ 4];
+  int                        pa_pipe_pmv_x;
+  int                        pa_pipe_pmv_y;
   logic                      cb_pipe_valid;
   logic [    `KME_TAG_W-1:0] cb_pipe_tag;
   logic [`KME_TILE_BITS-1:0] cb_pipe_tile;
@@ -241,12 +321,14 @@ module tb_search;
       cb_rs_valid   <= 1'b0;
       cb_pipe_valid <= 1'b0;
       res_ctu_ready <= 1'b0;
+      pred_idle();
     end else if (job_clear || !running) begin
       ctu_valid     <= 1'b0;
       cb_slot_full  <= 4'd0;
       cb_rs_valid   <= 1'b0;
       cb_pipe_valid <= 1'b0;
       res_ctu_ready <= 1'b0;
+      pred_idle();
     end else begin
       job_cycles++;
       if (dut.sad_in_valid) sad_cycles++;
@@ -254,9 +336,183 @@ module tb_search;
       walk_step();
       cur_step();
       result_step();
+      pred_step();
       release_step();
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Predictor unit stand-in
+  // ---------------------------------------------------------------------------
+  task automatic pred_idle();
+    pctu_ready    <= 1'b0;
+    pq_ready      <= 1'b0;
+    prt_ready     <= 1'b0;
+    pa_valid      <= 1'b0;
+    pa_pipe_valid <= 1'b0;
+  endtask
+
+  function automatic int ctu_of_half(int half);
+    int k = -1;
+    for (int c = retired; c < pred_taken; c++) if (c % 2 == half) k = c;
+    return k;
+  endfunction
+
+  // A co-located vector is drawn at the first query of its block: small
+  // vectors, copies of a spatial predictor, zero, the window edge and
+  // values far outside the window.
+  function automatic void draw_coloc(int r, int bx, int by);
+    int b = block_at(bx, by);
+    int pick = below(100);
+    bit avail[4];
+    int vx[4], vy[4];
+    if (field_set[r][b]) return;
+    field_set[r][b] = 1;
+    model_predictors(r, bx, by, avail, vx, vy);
+    if (pick < 40) begin
+      field_x[r][b] = between(-RX - 2, RX + 2);
+      field_y[r][b] = between(-RY - 2, RY + 2);
+    end else if (pick < 60) begin
+      int n = below(3);
+      field_x[r][b] = vx[n];
+      field_y[r][b] = vy[n];
+    end else if (pick < 70) begin
+      field_x[r][b] = 0;
+      field_y[r][b] = 0;
+    end else if (pick < 85) begin
+      field_x[r][b] = chance(50) ? RX : -RX;
+      field_y[r][b] = chance(50) ? RY : -RY;
+    end else begin
+      field_x[r][b] = between(-32768, 32767);
+      field_y[r][b] = between(-32768, 32767);
+      // A low byte inside the window catches a compare on fewer than 16 bits
+      if (chance(50)) field_x[r][b] = (field_x[r][b] & 32'hFFFF_FF00) | (between(0, RX) & 8'hFF);
+      if (field_x[r][b] == 0 && field_y[r][b] == 0) field_x[r][b] = 256;
+    end
+    if (!in_window(field_x[r][b], field_y[r][b])) cover_coloc_outside++;
+    for (int n = 0; n < 3; n++)
+    if (avail[n] && vx[n] == field_x[r][b] && vy[n] == field_y[r][b]) cover_coloc_repeat++;
+  endfunction
+
+  task automatic pred_step();
+    bit avail[4];
+    int vx[4], vy[4];
+
+    // CTU entry in walk order, one CTU per half until it retires
+    for (int h = 0; h < 2; h++) begin
+      if (pred_half_busy[h] && pred_half_free_at[h] >= 0 && cycle >= pred_half_free_at[h])
+        pred_half_busy[h] = 0;
+    end
+    if (pctu_valid && pctu_ready) begin
+      int k = pred_taken;
+      if (k >= accepted) fail($sformatf("predictor entry for CTU %0d before the walk gave it", k));
+      if (int'(pctu_half) != k % 2 || int'(pctu_slot) != k % 4 || int'(pctu_col) != k % cols ||
+          int'(pctu_row) != k / cols)
+        fail($sformatf(
+             "predictor entry %0d: half %0d slot %0d CTU (%0d, %0d), expected %0d %0d (%0d, %0d)",
+             k,
+             pctu_half,
+             pctu_slot,
+             pctu_col,
+             pctu_row,
+             k % 2,
+             k % 4,
+             k % cols,
+             k / cols
+             ));
+      pred_half_busy[k%2]    = 1;
+      pred_half_free_at[k%2] = -1;
+      pred_taken++;
+    end
+    pctu_ready    <= chance(pctu_ready_pct) && !pred_half_busy[pred_taken%2];
+
+    // Queries, answered two cycles after the transfer
+    pa_valid      <= pa_pipe_valid;
+    pa_avail      <= pa_pipe_avail;
+    pa_left_x     <= 8'(pa_pipe_x[0]);
+    pa_left_y     <= 7'(pa_pipe_y[0]);
+    pa_above_x    <= 8'(pa_pipe_x[1]);
+    pa_above_y    <= 7'(pa_pipe_y[1]);
+    pa_aright_x   <= 8'(pa_pipe_x[2]);
+    pa_aright_y   <= 7'(pa_pipe_y[2]);
+    pa_coloc_x    <= 16'(pa_pipe_x[3]);
+    pa_coloc_y    <= 16'(pa_pipe_y[3]);
+    pa_pmv_x      <= 8'(pa_pipe_pmv_x);
+    pa_pmv_y      <= 7'(pa_pipe_pmv_y);
+    pa_pipe_valid <= 1'b0;
+    if (pq_valid && pq_ready) begin
+      int k = ctu_of_half(pq_half);
+      int bx = pq_block_x;
+      int by = pq_block_y;
+      int r = pq_ref;
+      int b = block_at(bx, by);
+      int order;
+      if (k < 0 || k >= allocated) begin
+        fail($sformatf("query for half %0d, which holds no allocated CTU", pq_half));
+      end else if (bx / 64 != k % cols || by / 64 != k / cols || bx % 16 != 0 || by % 16 != 0 ||
+                   bx >= W || by >= H || r > TWO_REF || int'(pq_slot) != k % 4) begin
+        fail($sformatf(
+             "query of block (%0d, %0d) ref %0d slot %0d is not a search of CTU %0d",
+             bx,
+             by,
+             r,
+             pq_slot,
+             k
+             ));
+      end else if (queried[r][b]) begin
+        fail($sformatf("block (%0d, %0d) ref %0d queried twice", bx, by, r));
+      end else begin
+        int nx[3] = '{bx - 16, bx, bx + 16};
+        int ny[3] = '{by, by - 16, by - 16};
+        queried[r][b] = 1;
+        order = (k * 16 + (by % 64 / 16) * 4 + bx % 64 / 16) * 2 + r;
+        if (order < query_order_max) cover_reorder++;
+        else query_order_max = order;
+        if (COLOC != 0) draw_coloc(r, bx, by);
+        model_predictors(r, bx, by, avail, vx, vy);
+        for (int n = 0; n < 3; n++) begin
+          if (avail[n]) begin
+            int rc = report_cycle[r][block_at(nx[n], ny[n])];
+            if (rc < 0 || rc >= cycle)
+              fail($sformatf(
+                   "block (%0d, %0d) ref %0d queried before its predictor %0d at (%0d, %0d) was reported",
+                   bx,
+                   by,
+                   r,
+                   n,
+                   nx[n],
+                   ny[n]
+                   ));
+          end
+        end
+        pa_pipe_valid <= 1'b1;
+        pa_pipe_avail <= {avail[3], avail[2], avail[1], avail[0]};
+        pa_pipe_x     <= vx;
+        pa_pipe_y     <= vy;
+        pa_pipe_pmv_x <= median3(vx[0], vx[1], vx[2]);
+        pa_pipe_pmv_y <= median3(vy[0], vy[1], vy[2]);
+      end
+    end
+    pq_ready <= chance(pq_ready_pct);
+    if (pq_valid && !pq_ready) cover_answer_wait++;
+
+    // Retire in walk order, finished or dropped
+    if (prt_valid && prt_ready) begin
+      int k = retired;
+      bit complete = 1;
+      for (int i = 0; i < ctu_nrec(k); i++) if (!got[k*32+i]) complete = 0;
+      if (k >= pred_taken)
+        fail($sformatf("retire of CTU %0d, which the predictor unit never took", k));
+      if (int'(prt_half) != k % 2) fail($sformatf("retire of CTU %0d names half %0d", k, prt_half));
+      if (!prt_drop && !complete)
+        fail($sformatf("CTU %0d retired as finished with records missing", k));
+      if (prt_drop && !job_stop) fail($sformatf("CTU %0d dropped without a stop", k));
+      if (prt_drop && complete) fail($sformatf("CTU %0d dropped after every search finished", k));
+      pred_half_free_at[k%2] = cycle + 1 + below(free_delay);
+      retired++;
+    end
+    prt_ready <= chance(prt_ready_pct);
+  endtask
 
   task automatic walk_step();
     int k = walk_k;
@@ -386,6 +642,10 @@ module tb_search;
                  r
                  ));
           model_search(r, bx, by, mvx, mvy, sad, cost, flags);
+          exp_have[r][block_at(bx, by)]     = 1;
+          exp_x[r][block_at(bx, by)]        = mvx;
+          exp_y[r][block_at(bx, by)]        = mvy;
+          report_cycle[r][block_at(bx, by)] = cycle;
           if (got_x != mvx || got_y != mvy || int'(res_done_sad) != sad || int'(res_done_cost) != cost ||
               int'(res_done_flags) != flags)
             fail($sformatf(
@@ -459,31 +719,44 @@ module tb_search;
     make_pictures(pic_kind, pan_x, pan_y);
     make_table(table_kind);
 
-    running       = 0;
-    walk_k        = 0;
-    accepted      = 0;
-    allocated     = 0;
-    released      = 0;
-    rows_released = 0;
-    started       = 0;
-    finished      = 0;
-    fill_k        = 0;
-    fill_wait     = 0;
-    stat_cap      = 0;
-    stat_edge     = 0;
-    stat_early    = 0;
-    stat_nonzero  = 0;
-    sad_cycles    = 0;
-    job_cycles    = 0;
-    slot_ctu      = '{-1, -1, -1, -1};
-    half_busy     = '{0, 0};
-    half_free_at  = '{-1, -1};
-    got           = new[nctu * 32];
-    win_reads     = '{0, 0};
+    running           = 0;
+    walk_k            = 0;
+    accepted          = 0;
+    allocated         = 0;
+    released          = 0;
+    rows_released     = 0;
+    started           = 0;
+    finished          = 0;
+    fill_k            = 0;
+    fill_wait         = 0;
+    stat_cap          = 0;
+    stat_edge         = 0;
+    stat_early        = 0;
+    stat_nonzero      = 0;
+    sad_cycles        = 0;
+    job_cycles        = 0;
+    slot_ctu          = '{-1, -1, -1, -1};
+    half_busy         = '{0, 0};
+    half_free_at      = '{-1, -1};
+    got               = new[nctu * 32];
+    pred_taken        = 0;
+    retired           = 0;
+    pred_half_busy    = '{0, 0};
+    pred_half_free_at = '{-1, -1};
+    query_order_max   = 0;
+    model_clear();
+    for (int r = 0; r < 2; r++) begin
+      queried[r]      = new[bcols * brows];
+      report_cycle[r] = new[bcols * brows];
+      for (int i = 0; i < bcols * brows; i++) report_cycle[r][i] = -1;
+    end
+    win_reads = '{0, 0};
 
     prm_width   <= 13'(W);
     prm_height  <= 12'(H);
     prm_two_ref <= TWO_REF != 0;
+    prm_spatial <= SPATIAL != 0;
+    prm_coloc   <= COLOC != 0;
     prm_range_x <= 7'(RX);
     prm_range_y <= 6'(RY);
     prm_cap     <= 6'(CAP);
@@ -535,12 +808,17 @@ module tb_search;
     // Nothing may move once the job has ended
     repeat (20) begin
       @(posedge clk);
-      if (!idle || rd_valid[0] || rd_valid[1] || cb_rd_valid || res_done_valid || res_ctu_valid)
+      if (!idle || rd_valid[0] || rd_valid[1] || cb_rd_valid || res_done_valid || res_ctu_valid ||
+          pq_valid || pctu_valid || prt_valid)
         fail($sformatf("%s: activity after the end", name));
     end
     if (started != finished)
       fail($sformatf("%s: %0d searches started, %0d finished", name, started, finished));
+    if (retired != pred_taken)
+      fail($sformatf(
+           "%s: %0d CTUs entered the predictor unit, %0d retired", name, pred_taken, retired));
     if (end_mode == END_DONE) begin
+      if (retired != nctu) fail($sformatf("%s: %0d of %0d CTUs retired", name, retired, nctu));
       if (rows_released != rows)
         fail($sformatf("%s: %0d row releases for %0d rows", name, rows_released, rows));
       if (finished != ctu_nrec_total())
@@ -568,6 +846,13 @@ module tb_search;
     CAP     = cap;
     EARLY   = early;
     TWO_REF = two_ref;
+    SPATIAL = 0;
+    COLOC   = 0;
+  endtask
+
+  task automatic set_pred(int spatial, int coloc);
+    SPATIAL = spatial;
+    COLOC   = coloc;
   endtask
 
   task automatic set_pressure(int win, int cb, int res, int ctu, int claim, int land, int fill,
@@ -612,6 +897,8 @@ module tb_search;
     prm_width      = 13'd64;
     prm_height     = 12'd64;
     prm_two_ref    = 1'b0;
+    prm_spatial    = 1'b0;
+    prm_coloc      = 1'b0;
     prm_range_x    = 7'd8;
     prm_range_y    = 6'd8;
     prm_cap        = 6'd1;
@@ -735,6 +1022,93 @@ module tb_search;
         set_job(4096, 64, 64, 32, 32, 0, 0);
         run_job("width 4096", PIC_SMOOTH, TABLE_SMALL, 0, 0, END_DONE, 0);
       end
+      "spatial": begin
+        cover_reorder = 0;
+        set_job(200, 136, 16, 16, 16, 0, 0);
+        set_pred(1, 0);
+        run_job("spatial, one reference", PIC_SMOOTH, TABLE_LINEAR, 0, 0, END_DONE, 0);
+        set_job(136, 128, 24, 12, 16, 0, 1);
+        set_pred(1, 0);
+        run_job("spatial, two references", PIC_SMOOTH, TABLE_SMALL, 0, 0, END_DONE, 0);
+        set_job(72, 200, 8, 8, 8, 0, 1);
+        set_pred(1, 0);
+        run_job("spatial, one CTU column", PIC_SMOOTH, TABLE_LINEAR, 0, 0, END_DONE, 0);
+        set_job(256, 72, 24, 16, 32, 0, 0);
+        set_pred(1, 0);
+        run_job("spatial, pan", PIC_PAN, TABLE_LINEAR, 13, -7, END_DONE, 0);
+        expect_some("a query out of record order", cover_reorder);
+      end
+      "coloc": begin
+        cover_coloc_outside = 0;
+        cover_coloc_repeat  = 0;
+        set_job(200, 72, 8, 8, 16, 0, 0);
+        set_pred(0, 1);
+        run_job("co-located, narrow window", PIC_SMOOTH, TABLE_SMALL, 0, 0, END_DONE, 0);
+        set_job(136, 128, 64, 32, 16, 0, 1);
+        set_pred(0, 1);
+        run_job("co-located, wide window", PIC_SMOOTH, TABLE_LINEAR, 0, 0, END_DONE, 0);
+        expect_some("a co-located vector outside the window", cover_coloc_outside);
+        expect_some("the edge flag", stat_edge);
+      end
+      "pred": begin
+        cover_reorder       = 0;
+        cover_coloc_repeat  = 0;
+        cover_coloc_outside = 0;
+        for (int j = 0; j < jobs; j++) begin
+          automatic int s = below(8);
+          set_job(pick_w[s], pick_h[s], pick_rx[below(5)], pick_ry[below(4)], between(1, 32), 0,
+                  below(2));
+          set_pred(1, 1);
+          set_pressure(between(40, 100), between(40, 100), between(40, 100), between(30, 100),
+                       between(30, 100), between(1, 20), between(1, 40), between(1, 20));
+          pctu_ready_pct = between(20, 100);
+          pq_ready_pct   = between(20, 100);
+          prt_ready_pct  = between(20, 100);
+          run_job($sformatf("predictors %0d", j), chance(80) ? PIC_SMOOTH : PIC_NOISE, below(5), 0,
+                  0, END_DONE, 0);
+        end
+        expect_some("a query out of record order", cover_reorder);
+        expect_some("a co-located vector equal to a spatial one", cover_coloc_repeat);
+      end
+      "pred_early": begin
+        set_job(200, 136, 32, 16, 32, 3000, 1);
+        set_pred(1, 1);
+        run_job("predictors, early 3000", PIC_SMOOTH, TABLE_SMALL, 0, 0, END_DONE, 0);
+        expect_some("the early flag", stat_early);
+        set_job(136, 72, 16, 16, 32, 8000000, 0);
+        set_pred(1, 1);
+        run_job("predictors, early at every search", PIC_NOISE, TABLE_RANDOM, 0, 0, END_DONE, 0);
+        expect_some("the early flag", stat_early);
+      end
+      "pred_stop": begin
+        for (int j = 0; j < jobs; j++) begin
+          set_job(256, 128, 32, 16, 16, 0, j % 2);
+          set_pred(1, 1);
+          run_job($sformatf("predictors, stop %0d", j), PIC_SMOOTH, TABLE_SMALL, 0, 0, END_STOP,
+                  between(1, 60));
+        end
+        set_job(200, 72, 16, 16, 16, 0, 1);
+        set_pred(1, 1);
+        run_job("predictors after stop", PIC_SMOOTH, TABLE_SMALL, 0, 0, END_DONE, 0);
+      end
+      "pred_reset": begin
+        for (int j = 0; j < jobs; j++) begin
+          set_job(256, 128, 32, 16, 16, 0, j % 2);
+          set_pred(1, 1);
+          run_job($sformatf("predictors, reset %0d", j), PIC_SMOOTH, TABLE_SMALL, 0, 0, END_RESET,
+                  between(1, 60));
+          set_job(136, 72, 16, 16, 16, 0, 1);
+          set_pred(1, 1);
+          run_job($sformatf("predictors after reset %0d", j), PIC_SMOOTH, TABLE_SMALL, 0, 0,
+                  END_DONE, 0);
+        end
+      end
+      "pred_wide": begin
+        set_pressure(90, 90, 90, 90, 90, 4, 8, 4);
+        set_job(1928, 72, 64, 32, 16, 0, 1);
+        set_pred(1, 1);
+        run_job("predictors, width 1928", PIC_SMOOTH, TABLE_SMALL, 0, 0, END_DONE, 0);
+      end
       "util": begin
         set_pressure(100, 100, 100, 100, 100, 1, 1, 1);
         set_job(256, 128, 32, 16, 32, 0, 0);
@@ -749,6 +1123,9 @@ module tb_search;
     $display(
         "Coverage: %0d searches stopped early on the cap round, %0d cycles with two or more finished contexts",
         cover_early_at_cap, cover_finish_together);
+    $display(
+        "Coverage: %0d queries out of record order, %0d co-located outside the window, %0d co-located repeats, %0d query wait cycles",
+        cover_reorder, cover_coloc_outside, cover_coloc_repeat, cover_answer_wait);
     if (error_count == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -13,6 +13,8 @@ package tb_search_pkg;
   int CAP = 16;
   int EARLY = 0;
   int TWO_REF = 0;
+  int SPATIAL = 0;
+  int COLOC = 0;
   int T[64];
   int cols;
   int rows;
@@ -22,12 +24,26 @@ package tb_search_pkg;
   bit [7:0] pic_ref0[];
   bit [7:0] pic_ref1[];
 
+  // Expected final vectors and the co-located field, one entry per 16x16
+  // block and reference in raster order of blocks
+  int bcols;
+  int brows;
+  bit exp_have[2][];
+  int exp_x[2][];
+  int exp_y[2][];
+  bit field_set[2][];
+  int field_x[2][];
+  int field_y[2][];
+
   // Stand-in pressure, percent of cycles
   int win_ready_pct = 80;
   int cb_ready_pct = 70;
   int res_ready_pct = 70;
   int ctu_valid_pct = 60;
   int claim_pct = 50;
+  int pctu_ready_pct = 70;
+  int pq_ready_pct = 80;
+  int prt_ready_pct = 70;
   int land_delay = 12;
   int fill_delay = 20;
   int free_delay = 10;
@@ -112,12 +128,63 @@ package tb_search_pkg;
     return sum;
   endfunction
 
-  function automatic int vector_cost(int px, int py);
-    return T[(absi(px)>63)?63 : absi(px)] + T[(absi(py)>63)?63 : absi(py)];
+  function automatic int vector_cost(int px, int py, int pmv_x, int pmv_y);
+    int ix = absi(px - pmv_x);
+    int iy = absi(py - pmv_y);
+    return T[(ix>63)?63 : ix] + T[(iy>63)?63 : iy];
   endfunction
 
   function automatic bit in_window(int px, int py);
     return absi(px) <= RX && absi(py) <= RY;
+  endfunction
+
+  function automatic int median3(int a, int b, int c);
+    if ((a <= b && b <= c) || (c <= b && b <= a)) return b;
+    if ((b <= a && a <= c) || (c <= a && a <= b)) return a;
+    return c;
+  endfunction
+
+  function automatic void model_clear();
+    bcols = (W + 15) / 16;
+    brows = (H + 15) / 16;
+    for (int r = 0; r < 2; r++) begin
+      exp_have[r]  = new[bcols * brows];
+      exp_x[r]     = new[bcols * brows];
+      exp_y[r]     = new[bcols * brows];
+      field_set[r] = new[bcols * brows];
+      field_x[r]   = new[bcols * brows];
+      field_y[r]   = new[bcols * brows];
+    end
+  endfunction
+
+  function automatic int block_at(int bx, int by);
+    return (by / 16) * bcols + bx / 16;
+  endfunction
+
+  // Predictors of the block in round order (left, above, above-right,
+  // co-located). An unavailable one reads as zero.
+  function automatic void model_predictors(input int r, input int bx, input int by,
+                                           output bit avail[4], output int vx[4], output int vy[4]);
+    int nx[3] = '{bx - 16, bx, bx + 16};
+    int ny[3] = '{by, by - 16, by - 16};
+    avail[0] = SPATIAL != 0 && bx > 0;
+    avail[1] = SPATIAL != 0 && by > 0;
+    avail[2] = SPATIAL != 0 && by > 0 && bx + 16 < W && !((bx + 16) % 64 == 0 && by % 64 != 0);
+    avail[3] = COLOC != 0;
+    for (int n = 0; n < 3; n++) begin
+      vx[n] = 0;
+      vy[n] = 0;
+      if (avail[n]) begin
+        int b = block_at(nx[n], ny[n]);
+        if (!exp_have[r][b])
+          fail($sformatf("model: predictor %0d of block (%0d, %0d) ref %0d not known", n, bx, by, r
+               ));
+        vx[n] = exp_x[r][b];
+        vy[n] = exp_y[r][b];
+      end
+    end
+    vx[3] = avail[3] ? field_x[r][block_at(bx, by)] : 0;
+    vy[3] = avail[3] ? field_y[r][block_at(bx, by)] : 0;
   endfunction
 
   // Result fields: mv x, mv y, SAD, cost, flags (bit 0 cap, 1 edge, 2 early)
@@ -130,21 +197,52 @@ package tb_search_pkg;
     int small_y[4] = '{-1, 0, 0, 1};
     int best_x, best_y, best_sad, best_cost;
     int cx, cy, iter, points, px, py, s, c;
-    bit in_large, improved, stop, cap_f, edge_f, early_f;
+    int pmv_x, pmv_y;
+    bit avail[4];
+    int vx[4], vy[4];
+    int seen_x[$], seen_y[$];
+    bit in_large, improved, stop, cap_f, edge_f, early_f, repeated;
 
-    // Predictor round: SPATIAL and COLOC are clear, so only zero
+    model_predictors(r, bx, by, avail, vx, vy);
+    pmv_x     = median3(vx[0], vx[1], vx[2]);
+    pmv_y     = median3(vy[0], vy[1], vy[2]);
+
+    // Predictor round, zero first
     best_x    = 0;
     best_y    = 0;
     best_sad  = point_sad(r, bx, by, 0, 0);
-    best_cost = best_sad + vector_cost(0, 0);
+    best_cost = best_sad + vector_cost(0, 0, pmv_x, pmv_y);
     cap_f     = 0;
     edge_f    = 0;
     early_f   = 0;
-    stop      = 0;
-    iter      = 0;
-    in_large  = 1;
-    cx        = 0;
-    cy        = 0;
+    seen_x.push_back(0);
+    seen_y.push_back(0);
+    for (int n = 0; n < 4; n++) begin
+      if (!avail[n]) continue;
+      repeated = 0;
+      foreach (seen_x[i]) if (seen_x[i] == vx[n] && seen_y[i] == vy[n]) repeated = 1;
+      if (repeated) continue;
+      seen_x.push_back(vx[n]);
+      seen_y.push_back(vy[n]);
+      if (!in_window(vx[n], vy[n])) begin
+        edge_f = 1;
+        continue;
+      end
+      s = point_sad(r, bx, by, vx[n], vy[n]);
+      c = s + vector_cost(vx[n], vy[n], pmv_x, pmv_y);
+      if (c < best_cost) begin
+        best_cost = c;
+        best_sad  = s;
+        best_x    = vx[n];
+        best_y    = vy[n];
+      end
+    end
+
+    stop     = 0;
+    iter     = 0;
+    in_large = 1;
+    cx       = best_x;
+    cy       = best_y;
     if (EARLY != 0 && best_cost < EARLY) begin
       cap_f   = 1;
       early_f = 1;
@@ -166,7 +264,7 @@ package tb_search_pkg;
           edge_f = 1;
         end else begin
           s = point_sad(r, bx, by, px, py);
-          c = s + vector_cost(px, py);
+          c = s + vector_cost(px, py, pmv_x, pmv_y);
           if (c < best_cost) begin
             best_cost = c;
             best_sad  = s;
