@@ -11,15 +11,19 @@ rtl/kme_fetch_ar.v
 rtl/kme_fetch_band.v
 rtl/kme_fetch_cur.v
 rtl/kme_fetch_rd.v
+rtl/kme_fetch_field.v
 rtl/kme_fetch.v
 rtl/kme_sad_array.v
 rtl/kme_reuse.v
 rtl/kme_search_vcost.v
 rtl/kme_search_visited.v
 rtl/kme_search_ctu.v
+rtl/kme_search_dispatch.v
 rtl/kme_search_ctx.v
 rtl/kme_search_issue.v
 rtl/kme_search.v
+rtl/kme_pred_retire.v
+rtl/kme_pred.v
 rtl/kme_results_store.v
 rtl/kme_results.v
 rtl/kme_top.v

@@ -126,7 +126,8 @@ module kme_top (
   wire [  `KME_STATUS_W-1:0] trl_status;
   wire                       trl_sent;
   wire                       results_idle;
-  reg                        bready_reg;
+  wire                       pred_idle;
+  wire                       engine_idle;
 
   // Window write and guard nets, one set per reference
   wire [                1:0] win_wr_valid;
@@ -196,6 +197,53 @@ module kme_top (
   wire [    `KME_COST_W-1:0] res_done_cost;
   wire [    `KME_FLAG_W-1:0] res_done_flags;
 
+  // Predictor nets
+  wire                       pctu_valid;
+  wire                       pctu_ready;
+  wire                       pctu_half;
+  wire [ `KME_CTU_IDX_W-1:0] pctu_col;
+  wire [ `KME_CTU_IDX_W-1:0] pctu_row;
+  wire [                1:0] pctu_slot;
+  wire                       pq_valid;
+  wire                       pq_ready;
+  wire                       pq_half;
+  wire [                1:0] pq_slot;
+  wire [               11:0] pq_block_x;
+  wire [               11:0] pq_block_y;
+  wire                       pq_ref;
+  wire                       pa_valid;
+  wire [    `KME_PRED_N-1:0] pa_avail;
+  wire [    `KME_MV_X_W-1:0] pa_left_x;
+  wire [    `KME_MV_Y_W-1:0] pa_left_y;
+  wire [    `KME_MV_X_W-1:0] pa_above_x;
+  wire [    `KME_MV_Y_W-1:0] pa_above_y;
+  wire [    `KME_MV_X_W-1:0] pa_aright_x;
+  wire [    `KME_MV_Y_W-1:0] pa_aright_y;
+  wire [      `KME_FV_W-1:0] pa_coloc_x;
+  wire [      `KME_FV_W-1:0] pa_coloc_y;
+  wire [    `KME_MV_X_W-1:0] pa_pmv_x;
+  wire [    `KME_MV_Y_W-1:0] pa_pmv_y;
+  wire                       prt_valid;
+  wire                       prt_ready;
+  wire                       prt_half;
+  wire                       prt_drop;
+
+  // Vector field nets
+  wire                       cl_wr_valid;
+  wire [                1:0] cl_wr_slot;
+  wire [                1:0] cl_wr_urow;
+  wire [`KME_AXI_DATA_W-1:0] cl_wr_data;
+  wire                       fw_valid;
+  wire                       fw_ready;
+  wire [ `KME_CTU_IDX_W-1:0] fw_col;
+  wire [ `KME_CTU_IDX_W-1:0] fw_row;
+  wire [                1:0] fw_urow;
+  wire [`KME_AXI_STRB_W-1:0] fw_strb;
+  wire [`KME_AXI_DATA_W-1:0] fw_data;
+
+  // Field beats still held by the predictor unit keep the job from ending
+  assign engine_idle = fetch_idle && pred_idle;
+
   // ---------------------------------------------------------------------------
   // Job control
   // ---------------------------------------------------------------------------
@@ -258,7 +306,7 @@ module kme_top (
       .search_ctu_row_first(search_ctu_row_first),
       .search_ctu_row_last (search_ctu_row_last),
       .search_ctu_last     (search_ctu_last),
-      .fetch_idle          (fetch_idle),
+      .fetch_idle          (engine_idle),
       .fetch_err_valid     (fetch_err_valid),
       .fetch_err_addr      (fetch_err_addr),
       .fetch_err_src       (fetch_err_src),
@@ -304,6 +352,11 @@ module kme_top (
       .prm_two_ref         (job_active[`KME_J_TWO_REF]),
       .prm_ten_bit         (job_active[`KME_J_TEN_BIT]),
       .prm_rd_limit        (job_active[`KME_J_RD_LIMIT]),
+      .prm_frd_base        (job_active[`KME_J_FRD_BASE]),
+      .prm_fwr_base        (job_active[`KME_J_FWR_BASE]),
+      .prm_field_pitch     (job_active[`KME_J_FIELD_PITCH]),
+      .prm_coloc           (job_active[`KME_J_COLOC]),
+      .prm_field_wr        (job_active[`KME_J_FIELD_WR]),
       .row_release         (row_release),
       .m_axi_arid          (m_axi_arid),
       .m_axi_araddr        (m_axi_araddr),
@@ -322,6 +375,26 @@ module kme_top (
       .m_axi_rlast         (m_axi_rlast),
       .m_axi_rvalid        (m_axi_rvalid),
       .m_axi_rready        (m_axi_rready),
+      .m_axi_awid          (m_axi_awid),
+      .m_axi_awaddr        (m_axi_awaddr),
+      .m_axi_awlen         (m_axi_awlen),
+      .m_axi_awsize        (m_axi_awsize),
+      .m_axi_awburst       (m_axi_awburst),
+      .m_axi_awlock        (m_axi_awlock),
+      .m_axi_awcache       (m_axi_awcache),
+      .m_axi_awprot        (m_axi_awprot),
+      .m_axi_awqos         (m_axi_awqos),
+      .m_axi_awvalid       (m_axi_awvalid),
+      .m_axi_awready       (m_axi_awready),
+      .m_axi_wdata         (m_axi_wdata),
+      .m_axi_wstrb         (m_axi_wstrb),
+      .m_axi_wlast         (m_axi_wlast),
+      .m_axi_wvalid        (m_axi_wvalid),
+      .m_axi_wready        (m_axi_wready),
+      .m_axi_bid           (m_axi_bid),
+      .m_axi_bresp         (m_axi_bresp),
+      .m_axi_bvalid        (m_axi_bvalid),
+      .m_axi_bready        (m_axi_bready),
       .win0_wr_valid       (win_wr_valid[0]),
       .win0_wr_ready       (win_wr_ready[0]),
       .win0_wr_row         (win_wr_row[0]),
@@ -360,38 +433,23 @@ module kme_top (
       .cb_fill_done        (cb_fill_done),
       .cb_fill_slot        (cb_fill_slot),
       .cb_slot_full        (cb_slot_full),
+      .cl_wr_valid         (cl_wr_valid),
+      .cl_wr_slot          (cl_wr_slot),
+      .cl_wr_urow          (cl_wr_urow),
+      .cl_wr_data          (cl_wr_data),
+      .fw_valid            (fw_valid),
+      .fw_ready            (fw_ready),
+      .fw_col              (fw_col),
+      .fw_row              (fw_row),
+      .fw_urow             (fw_urow),
+      .fw_strb             (fw_strb),
+      .fw_data             (fw_data),
       .err_valid           (fetch_err_valid),
       .err_addr            (fetch_err_addr),
       .err_src             (fetch_err_src),
       .err_resp            (fetch_err_resp),
       .idle                (fetch_idle)
   );
-
-  // Field write-back is not built yet, so the write channels stay quiet
-  assign m_axi_awid    = {`KME_AXI_ID_W{1'b0}};
-  assign m_axi_awaddr  = {`KME_AXI_ADDR_W{1'b0}};
-  assign m_axi_awlen   = 8'd0;
-  assign m_axi_awsize  = `KME_AXI_SIZE_32B;
-  assign m_axi_awburst = `KME_AXI_BURST_INCR;
-  assign m_axi_awlock  = 1'b0;
-  assign m_axi_awcache = `KME_AXI_CACHE;
-  assign m_axi_awprot  = `KME_AXI_PROT;
-  assign m_axi_awqos   = 4'd0;
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_wdata   = {`KME_AXI_DATA_W{1'b0}};
-  assign m_axi_wstrb   = {`KME_AXI_STRB_W{1'b0}};
-  assign m_axi_wlast   = 1'b0;
-  assign m_axi_wvalid  = 1'b0;
-  assign m_axi_bready  = bready_reg;
-
-  // Write responses are taken from the first cycle after reset on
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      bready_reg <= 1'b0;
-    end else begin
-      bready_reg <= 1'b1;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Window memory, one ring per reference
@@ -478,6 +536,8 @@ module kme_top (
       .prm_cap             (job_active[`KME_J_CAP]),
       .prm_early           (job_active[`KME_J_EARLY]),
       .prm_cost_table      (job_active[`KME_J_COST]),
+      .prm_spatial         (job_active[`KME_J_SPATIAL]),
+      .prm_coloc           (job_active[`KME_J_COLOC]),
       .ctu_valid           (search_ctu_valid),
       .ctu_ready           (search_ctu_ready),
       .ctu_col             (search_ctu_col),
@@ -538,8 +598,102 @@ module kme_top (
       .res_done_sad        (res_done_sad),
       .res_done_cost       (res_done_cost),
       .res_done_flags      (res_done_flags),
+      .pctu_valid          (pctu_valid),
+      .pctu_ready          (pctu_ready),
+      .pctu_half           (pctu_half),
+      .pctu_col            (pctu_col),
+      .pctu_row            (pctu_row),
+      .pctu_slot           (pctu_slot),
+      .pq_valid            (pq_valid),
+      .pq_ready            (pq_ready),
+      .pq_half             (pq_half),
+      .pq_slot             (pq_slot),
+      .pq_block_x          (pq_block_x),
+      .pq_block_y          (pq_block_y),
+      .pq_ref              (pq_ref),
+      .pa_valid            (pa_valid),
+      .pa_avail            (pa_avail),
+      .pa_left_x           (pa_left_x),
+      .pa_left_y           (pa_left_y),
+      .pa_above_x          (pa_above_x),
+      .pa_above_y          (pa_above_y),
+      .pa_aright_x         (pa_aright_x),
+      .pa_aright_y         (pa_aright_y),
+      .pa_coloc_x          (pa_coloc_x),
+      .pa_coloc_y          (pa_coloc_y),
+      .pa_pmv_x            (pa_pmv_x),
+      .pa_pmv_y            (pa_pmv_y),
+      .prt_valid           (prt_valid),
+      .prt_ready           (prt_ready),
+      .prt_half            (prt_half),
+      .prt_drop            (prt_drop),
       .idle                (search_idle),
       .done                (search_done)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Predictors and field write data
+  // ---------------------------------------------------------------------------
+  kme_pred u_pred (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .job_clear   (job_clear),
+      .job_stop    (job_stop),
+      .prm_width   (job_active[`KME_J_WIDTH]),
+      .prm_height  (job_active[`KME_J_HEIGHT]),
+      .prm_block   (job_active[`KME_J_BLOCK]),
+      .prm_two_ref (job_active[`KME_J_TWO_REF]),
+      .prm_spatial (job_active[`KME_J_SPATIAL]),
+      .prm_coloc   (job_active[`KME_J_COLOC]),
+      .prm_field_wr(job_active[`KME_J_FIELD_WR]),
+      .ctu_valid   (pctu_valid),
+      .ctu_ready   (pctu_ready),
+      .ctu_half    (pctu_half),
+      .ctu_col     (pctu_col),
+      .ctu_row     (pctu_row),
+      .ctu_slot    (pctu_slot),
+      .q_valid     (pq_valid),
+      .q_ready     (pq_ready),
+      .q_half      (pq_half),
+      .q_slot      (pq_slot),
+      .q_block_x   (pq_block_x),
+      .q_block_y   (pq_block_y),
+      .q_ref       (pq_ref),
+      .a_valid     (pa_valid),
+      .a_avail     (pa_avail),
+      .a_left_x    (pa_left_x),
+      .a_left_y    (pa_left_y),
+      .a_above_x   (pa_above_x),
+      .a_above_y   (pa_above_y),
+      .a_aright_x  (pa_aright_x),
+      .a_aright_y  (pa_aright_y),
+      .a_coloc_x   (pa_coloc_x),
+      .a_coloc_y   (pa_coloc_y),
+      .a_pmv_x     (pa_pmv_x),
+      .a_pmv_y     (pa_pmv_y),
+      .f_valid     (res_done_valid),
+      .f_half      (res_done_half),
+      .f_block_x   (res_done_block_x),
+      .f_block_y   (res_done_block_y),
+      .f_ref       (res_done_ref),
+      .f_mv_x      (res_done_mv_x),
+      .f_mv_y      (res_done_mv_y),
+      .rt_valid    (prt_valid),
+      .rt_ready    (prt_ready),
+      .rt_half     (prt_half),
+      .rt_drop     (prt_drop),
+      .cl_wr_valid (cl_wr_valid),
+      .cl_wr_slot  (cl_wr_slot),
+      .cl_wr_urow  (cl_wr_urow),
+      .cl_wr_data  (cl_wr_data),
+      .fw_valid    (fw_valid),
+      .fw_ready    (fw_ready),
+      .fw_col      (fw_col),
+      .fw_row      (fw_row),
+      .fw_urow     (fw_urow),
+      .fw_strb     (fw_strb),
+      .fw_data     (fw_data),
+      .idle        (pred_idle)
   );
 
   // ---------------------------------------------------------------------------
