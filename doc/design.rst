@@ -1,6 +1,6 @@
-======================================
+=========================================
 Kiang-ME Motion Estimation Engine: Design
-======================================
+=========================================
 
 .. sectnum::
 
@@ -18,14 +18,17 @@ Unit              Modules                                Function
 ================  =====================================  ==========================================
 Job control       kme_regs, kme_job_ctrl, kme_ctu_walk   Registers, submit check, job queue, frame
                                                          start, abort, error, trailers, interrupt
-Fetch engine      kme_fetch                              AXI4 reads of stripes and current CTUs,
-                                                         edge replication
+Fetch engine      kme_fetch                              AXI4 reads of stripes, current CTUs and
+                                                         co-located rows, field writes, edge
+                                                         replication
 Window memory     kme_window (one per reference),        Reference rings with the column guard,
                   kme_cur_buf, kme_ram_sp                current CTU slots, RAM wrapper
 Reuse registers   kme_reuse (one per context)            20x20 neighborhood of each context
 SAD array         kme_sad_array                          256 differences, tree, accumulation, cost
 Search            kme_search and its submodules          CTU tracking, dispatch, four contexts,
                                                          issue, visited filter, cap
+Predictors        kme_pred                               In-CTU vectors, left column, line
+                                                         buffer, co-located buffer, field beats
 Results           kme_results                            Record store, ordering, stream, trailers
 ================  =====================================  ==========================================
 
@@ -66,22 +69,72 @@ Job Control
 
 ``kme_regs`` holds the register file and decides each submit. A submit that
 passes the check while ``queue_level`` is below 2 pulses ``job_push`` with the
-packed job entry (``KME_J_*`` fields). ``kme_job_ctrl`` holds the two queued
-entries and the running one, and drives ``job_active``. It instantiates the
-CTU walk for the search controller. ``job_stop`` rises when an abort or an error
-is accepted and stays high until the next ``job_clear``.
+packed job entry (``KME_J_*`` fields). The check applies every rule of the
+interface document's Submit check section. Two references, 10-bit samples,
+spatial and co-located predictors, the field write and a non-zero early-exit
+threshold are accepted, and block sizes other than 16x16 are rejected because
+they are not built yet.
 
-A job is done when ``search_done`` and ``fetch_idle`` are both high. Job
-control then hands a trailer command with status done to the results unit and
-waits for ``trl_sent``. After an abort or error it waits for ``fetch_idle``
-and ``search_idle``, hands over the running job's trailer and then one flushed
-trailer for each job that was queued at the acceptance, each after the
-previous ``trl_sent``. If a job is queued, ``job_clear`` is pulsed two
-cycles after the last ``trl_sent``, or two cycles after a push into an empty
-queue of an idle engine. ``search_done`` and ``fetch_idle`` are ignored in the
-``job_clear`` cycle, because they still describe the previous job then.
-Register writes of SUBMIT and ABORT reach job control one cycle after the
-write is accepted, and every event to the register block is registered.
+``kme_job_ctrl`` holds the two queued entries and the running one, and drives
+``job_active``. It instantiates the CTU walk for the search controller.
+``job_stop`` rises when an abort or an error is accepted and stays high until
+the next ``job_clear``. Register writes of SUBMIT and ABORT reach job control
+one cycle after the write is accepted, and every event to the register block
+is registered.
+
+Completion and drain
+--------------------
+
+A job is done when ``search_done`` and ``fetch_idle`` are both high. The top
+level ANDs the predictor unit's ``idle`` into ``fetch_idle``, so the field
+writes of the last CTU are complete before the job ends. Job control then hands
+a trailer command with status done to the results unit and waits for
+``trl_sent``. After an abort or error it waits for ``fetch_idle`` and
+``search_idle``, hands over the running job's trailer and then one flushed
+trailer for each job that the abort or error owns, each after the previous
+``trl_sent``. If a job is queued, ``job_clear`` is pulsed two cycles after the
+last ``trl_sent``, or two cycles after a push into an empty queue of an idle
+engine. ``search_done`` and ``fetch_idle`` are ignored in the ``job_clear``
+cycle, because they still describe the previous job then.
+
+Abort scope
+-----------
+
+An abort or error owns the jobs queued in the cycle that it is accepted, and
+flushes them from the head of the queue. A push in the same cycle is not
+counted, because the queue level is taken before it. Jobs pushed later stay
+queued, and the first of them starts once the flushed trailers are sent. The
+registers that hold the scope are listed below.
+
+===================  =====  ==================================================
+Register             Bits   Contents
+===================  =====  ==================================================
+``flush_left_reg``   2      Jobs still to flush for the running abort or error
+``abort_pend_reg``   1      An abort is held
+``abort_scope_reg``  2      Jobs the held abort owns, behind those of
+                            ``flush_left_reg``
+===================  =====  ==================================================
+
+An abort accepted while a job runs, and every error, load the queue level into
+``flush_left_reg`` at once. An error is never held, because every transaction
+of a job completes before the job can end.
+
+An abort accepted while a done trailer waits, or during the drain of an
+earlier abort or error, is held. Its scope is the queue level less
+``flush_left_reg``, because the jobs at the head still belong to the drain
+under way. The held abort acts when the trailers pending at its acceptance are
+sent, as an abort while no job runs, and flushes ``abort_scope_reg`` jobs.
+A held abort that owns no job sets ABORTED in the cycle that the last of those
+trailers ends, so a job submitted after it starts two cycles after that
+``trl_sent``, as after any other trailer. An abort in the completion cycle of
+the running job is held in the same way with the queue level as its scope.
+
+A second abort held before the first one acts takes the larger scope, and the
+two act as one with a single ABORTED event. ``STATUS.BUSY`` and
+``STATUS.DRAINING`` stay set while an abort is held.
+
+CTU walk
+--------
 
 ``kme_ctu_walk`` emits one descriptor per CTU in raster order after
 ``start``, with the CTU's column and row indices and the first, last-in-row and
@@ -91,11 +144,52 @@ last-of-picture flags. The picture has ceil(W/64) by ceil(H/64) CTUs.
 Fetch Engine
 ============
 
-``kme_fetch`` owns the AXI4 read channels. It runs two walks of its own over the
-job's CTUs, one for current CTUs and one for reference bands, and arbitrates
-their requests on AR. Each read in flight has its own ID, and the ID indexes a
-descriptor of its destination, so R beats of different bursts can arrive in any
-order. The number of reads in flight never exceeds ``prm_rd_limit``.
+``kme_fetch`` owns the AXI4 manager port. It runs two walks of its own over
+the job's CTUs, one for current CTUs with their co-located field rows and one
+for reference bands, and arbitrates their reads round robin on AR. Each read
+in flight has its own ID, and the ID indexes a descriptor of its destination,
+so R beats of different bursts can arrive in any order. The number of reads in
+flight never exceeds ``prm_rd_limit``. Field write-back uses AW, W and B and
+shares nothing with the read side, so a read never waits behind a write.
+
+The modules of the unit are listed below.
+
+==================  ==========================================================
+Module              Function
+==================  ==========================================================
+kme_fetch_cur       Current CTU walk, co-located reads, slot fills
+kme_fetch_band      Band walk of one reference, stripe claims and lands
+kme_fetch_ar        Arbitration, free ID list, descriptor table, read limit
+kme_fetch_rd        R beats to write entries, edge fill, 10-bit masking
+kme_fetch_field     Field beats to AW and W, response count
+==================  ==========================================================
+
+Layouts
+-------
+
+A beat holds 32 samples in the 8-bit layout and 16 containers in the 10-bit
+layout. A stripe row segment is therefore two beats (64 bytes) or four beats
+(128 bytes), and a current CTU row is read the same way. The landing path
+keeps bits 9:0 of each container and writes zero to bits 15:10. The write
+entries are built as follows.
+
+===========  ===================================  ===================================
+Destination  8-bit beat k                         10-bit beat k
+===========  ===================================  ===================================
+Window       Word 2k of the stripe, both words    Word k, ``wr_word`` = stripe word
+                                                  + 2(k >> 1), one word enabled
+Current      Tile columns 2k and 2k+1, the upper  Tile column k, lower word only
+             one only when it holds a picture
+             column
+===========  ===================================  ===================================
+
+Edge replication is the same at both depths. Every beat of a read except the
+last is wholly inside the picture. In the last beat the columns from the
+descriptor's limit onward take the edge sample (column W-1, or column 0 for
+stripe 0). When the last beat leaves words of the stripe unwritten, the rest
+of its pair is filled with the edge sample in the same entry, and a second
+pass over the beat writes the other pair. A stripe outside the picture is one
+single-beat read followed by that second pass.
 
 Reference bands
 ---------------
@@ -103,12 +197,12 @@ Reference bands
 The band of CTU row r covers picture rows 64r - RY to 64r + 63 + RY. Its
 stripes run from stripe 0 (extended x 0 to 63) to the stripe holding word
 (64*(C-1) + 127 + RX) >> 4, where C is the number of CTU columns. At the start
-of band r the fetch engine waits until ``row_release`` has pulsed r times in
-the job (never for band 0), then pulses ``gd_restart`` with band r and word 0
-on each used window. It then claims stripes in order with ``gd_claim``, one
-stripe only while hi - lo <= 12, writes every row of the stripe, and pulses
-``gd_land`` when the stripe's last write has been accepted and every earlier
-stripe has landed.
+of band r the walk waits until ``row_release`` has pulsed r times in the job
+(never for band 0), then pulses ``gd_restart`` with band r and word 0 on each
+used window. It then claims stripes in order with ``gd_claim``, one stripe
+only while hi - lo <= 12, issues one read per source row of the stripe, and
+pulses ``gd_land`` when the stripe's last write has been accepted and every
+earlier stripe has landed.
 
 Within a stripe each band row y is written from source row clamp(y, 0, H-1).
 The band rows that map to one source row form one write entry with a repeat
@@ -122,31 +216,87 @@ the rows below it. Each source row is read once per stripe. For the columns:
 * any other stripe reads the beats that hold columns up to W-1, and columns
   past W-1 are filled with sample W-1.
 
-Current CTUs
-------------
+Current CTUs and co-located rows
+--------------------------------
 
 CTU number k of the job goes to slot k mod 4 of the current CTU buffer, once
-``cb_slot_full`` shows that slot empty. Rows y0 to min(y0+63, H-1) are read,
-each as the beats holding columns x0 to min(x0+63, W-1). Rows and columns
-outside the picture are not written. ``cb_fill_done`` pulses with the slot after
-the slot's last write has been accepted.
+``cb_slot_full`` shows that slot empty. When ``prm_coloc`` is set the walk
+first reads the CTU's unit rows inside the picture, one single-beat read each
+at FRD_BASE + (4*row + urow) * FIELD_PITCH + 32*col, and each beat leaves on
+``cl_wr_*`` with the slot and unit row. It then reads rows y0 to
+min(y0+63, H-1), each as the beats holding columns x0 to min(x0+63, W-1). Rows
+and columns outside the picture are not written. Every read of the slot,
+co-located or not, is counted, and ``cb_fill_done`` pulses with the slot once
+the last of them has landed, so the predictors hold a CTU's co-located entries
+before any of its searches can start.
+
+The field row address advances by 4 * FIELD_PITCH with each CTU row, as the
+picture address advances by 64 * PIC_PITCH, so no multiplier is needed on the
+read side.
+
+Field write-back
+----------------
+
+``kme_fetch_field`` takes one ``fw_*`` beat at a time from the predictors.
+It forms FWR_BASE + (4*row + urow) * FIELD_PITCH + 32*col in three cycles
+(the unit row is split into 2-bit digits that select 0, 1, 2 or 3 times the
+pitch), then raises AW and W together. Every write is a single beat with
+``AWID`` 0, ``WLAST`` set and ``WSTRB`` taken from the beat. Because all
+writes share one ID, responses return in issue order, and the addresses of up
+to four writes waiting for B are kept in a FIFO. A new AW is raised only while
+that FIFO has room. Field beats are at most four per CTU, so the rate of one
+beat per five cycles is far above what the predictors offer.
+
+When ``prm_field_wr`` is clear, beats are taken and dropped.
 
 Errors and stop
 ---------------
 
-On the first R beat with a response other than OKAY, ``err_valid`` pulses once
-with the burst's start address, its source and the response. From then on, and
-whenever ``job_stop`` is high, no AR is issued, R beats are accepted and
-dropped, and no stripe lands and no slot fills. ``idle`` is high when no read
-is in flight and nothing is waiting to be written, which also happens in the
-middle of a job, so job control combines it with ``search_done``. A failed
-response that arrives after ``job_stop`` can still pulse ``err_valid``, and job
-control ignores it.
+The first response other than OKAY in a job, on R or on B, pulses
+``err_valid`` once with its address, source and response. For a read the
+address is the burst's start address and the source follows the destination
+(``KME_SRC_REF0``, ``KME_SRC_REF1``, ``KME_SRC_CUR`` or
+``KME_SRC_FIELD_RD``). For a write it is the failing write's AWADDR with
+source ``KME_SRC_FIELD_WR``. A read and a write failing in the same cycle
+report the read.
+
+From then on, and whenever ``job_stop`` is high, no AR or AW is raised, R
+beats and B responses are accepted and dropped, ``fw_ready`` is high and field
+beats are dropped, and no stripe lands and no slot fills. An AR, AW or W
+already raised stays until its transfer, as AXI requires. ``idle`` is high
+when no read is in flight, nothing is waiting to be written to a window or
+slot, no field beat is held and no write waits for its response. This also
+happens in the middle of a job, so job control combines it with
+``search_done``. A failed response that arrives after ``job_stop`` can still
+pulse ``err_valid``, and job control ignores it.
 
 A restart must never meet a land that the window still holds back. This
 follows from the order of events: ``row_release`` for a row comes only after
 the row's last CTU was dispatched, which needed the band's last stripe to be
 resident.
+
+Read rate
+---------
+
+The unit test measures the read rate at 3840x256 with two references, RX 64,
+RY 32, 32 reads in flight, uniform latency of 100 to 300 cycles, windows and
+slots always ready and an instant search. The results are listed below.
+
+=========  =================  ==============  ===============  ===============
+Layout     Stripe bytes per   All bytes per   Bound of 32      Cycles per CTU
+           cycle              cycle           reads in flight
+=========  =================  ==============  ===============  ===============
+8-bit      7.68               9.84            10.14            1898
+10-bit     14.85              19.06           20.28            1947
+=========  =================  ==============  ===============  ===============
+
+On average 31.6 of the 32 IDs are in use at both depths, so the rate is set by
+the read size and the latency. A smaller stripe figure in a one-reference job
+reflects the share taken by current CTU reads, which come from the same ID
+pool. When destinations accept only part of the time, R beats wait in the
+single landing register, so a blocked window holds back beats for the other
+destinations. With every destination ready 60 % of the time the 10-bit rate
+falls to 17.2 bytes per cycle.
 
 Window Memory
 =============
@@ -249,16 +399,21 @@ N[sel_y + i][sel_x + j] as it was when they were given.
 Search
 ======
 
-CTUs and dispatch
------------------
+CTUs in search
+--------------
 
 The search controller takes CTU descriptors from job control and keeps at most
-two CTUs in search. CTU number k uses results half k mod 2 and current slot
-k mod 4. Before any search of a CTU is dispatched, it has been allocated a
-results half (``res_ctu`` transfer with the CTU's record count), its slot is
-full, and for every used reference the guard shows band = CTU row and
-mid > (64*col + 127 + RX) >> 4. Searches are dispatched in record order, each
-to a free context.
+two CTUs in search. CTU number k is held in entry k mod 2, which is also its
+results half and its predictor half, and it uses current slot k mod 4. Each
+CTU is offered to the results unit (``res_ctu`` with its record count) and to
+the predictor unit (``pctu``) in walk order. Both offers are made only while
+``job_stop`` is low, and an offer once made is held until it transfers.
+
+A CTU is open for dispatch when the results unit and the predictor unit have
+accepted it, its slot is full, and for every used reference the guard shows
+band = CTU row and mid > (64*col + 127 + RX) >> 4. Once open, a CTU stays
+open, because mid only grows within a band and the band moves on only after
+the row is released.
 
 In 16x16 mode the blocks of CTU (col, row) are at x0 = 64*col + 16*bj and
 y0 = 64*row + 16*bi for bi, bj in 0 to 3, and a block is searched when both
@@ -266,25 +421,141 @@ are inside the picture. The searched blocks form a rectangle of nc by nr
 blocks, and block (bi, bj) with reference ref has record index
 (bi*nc + bj)*nref + ref.
 
-When the oldest CTU in search has finished every search, its slot is released
-with ``cb_release_valid``. If the next CTU is in the same row, each used
-window gets ``gd_release`` with word (64*(col+1) + 64 - RX) >> 4. If the CTU
-was the last of its row, ``row_release`` pulses once. ``done`` is set once the
-last CTU of the picture has finished and stays set until ``job_clear``.
-``idle`` is high when no search is in flight. With ``job_stop`` high no new
-CTU is taken and no new search is dispatched, and searches in flight finish.
+Dispatch by dependency
+----------------------
 
-Contexts and issue
+``kme_search_dispatch`` keeps two 32-bit vectors per half, sent and finished,
+indexed by the position {bi, bj, ref}. Position order is record order once the
+positions outside the picture and those of an unused reference are left out.
+A search counts as finished from the cycle after its report on ``res_done``,
+which is the bus that the predictor unit records vectors from.
+
+A search is ready when its CTU is open, it has not been sent, and, when
+SPATIAL is set, the searches that give its spatial predictors for the same
+reference have finished. Each cycle the earliest ready search is handed out,
+the older CTU first and then by record order, so a search can go ahead of an
+earlier one that still waits. The dependencies follow the availability rule of
+the Predictors section of the interface document, and an unavailable
+neighbor is no dependency. They are listed below.
+
+==================  ==========================================================
+Neighbor            Dependency of search (bi, bj, ref)
+==================  ==========================================================
+Left                (bi, bj-1, ref) of the same CTU when bj > 0. For bj = 0,
+                    (bi, 3, ref) of the other half while it holds the
+                    previous CTU of the same row (``ctu_chain``).
+Above               (bi-1, bj, ref) of the same CTU when bi > 0.
+Above-right         (bi-1, bj+1, ref) of the same CTU when bi > 0, bj < 3 and
+                    block bj+1 lies inside the picture.
+==================  ==========================================================
+
+A neighbor in the CTU row above is never a dependency, because the band of a
+row is fetched only after the row above was released, and the release of a
+CTU follows all its reports. The earliest unfinished search depends only on
+earlier searches, which have finished, so it is always ready and dispatch
+cannot deadlock. With SPATIAL clear there are no dependencies.
+
+The pick is a two-level priority encoder over eight groups of eight
+positions. A pick transfers when a context is free and the query register is
+free or transferring. The lowest free context is reserved, starts reading its
+current tile, and the query (``pq``) is registered. Stream backpressure
+stalls dispatch through the results allocation and never drops a record.
+
+Predictor query
+---------------
+
+The query register holds the half, slot, block position and reference until
+``pq_ready``. The answer (``pa``) arrives ``KME_PRED_LAT`` cycles after the
+transfer and is routed to the reserved context by the context number, which
+travels along a shift register of the same length. The avail bits of the
+answer are masked with SPATIAL and COLOC. A search is queried only after its
+dependencies were reported at least one cycle earlier, which is the timing
+that the predictor unit needs to return their vectors.
+
+Retire and release
 ------------------
 
+When the oldest CTU has sent every search and every one has finished, a
+retire with ``prt_drop`` clear is offered to the predictor unit. The slot and
+guard releases follow its transfer by one cycle: ``cb_release_valid`` for the
+slot, ``gd_release`` with word (64*(col+1) + 64 - RX) >> 4 on each used window
+when the next CTU is in the same row, and ``row_release`` when the CTU was the
+last of its row. The next band therefore starts only after the predictor unit
+holds the bottom vectors of the row. ``done`` is set in the cycle after the
+retire of the last CTU transfers and stays set until ``job_clear``.
+
+Under ``job_stop`` no CTU is taken, no offer starts and no search is
+dispatched, and searches in flight finish. An oldest CTU with searches never
+sent is dropped once its sent searches have finished and no offer of it is
+pending. It gets a retire with ``prt_drop`` set when the predictor unit had
+accepted it, and is dropped without a retire otherwise. A dropped CTU causes
+no release. ``idle`` is high when no CTU is held, no context is busy and no
+report is pending.
+
+The ports to the predictor unit are listed below.
+
+===============  ===  =====  ====================================================
+Port             Dir  Width  Use
+===============  ===  =====  ====================================================
+``pctu_valid``   out  1      CTU entry, in walk order
+``pctu_ready``   in   1      Low while the half holds a CTU not yet retired
+``pctu_half``    out  1      Half k mod 2
+``pctu_col``     out  6      CTU column
+``pctu_row``     out  6      CTU row
+``pctu_slot``    out  2      Current slot k mod 4
+``pq_valid``     out  1      Query of one dispatched search
+``pq_ready``     in   1      Query accepted
+``pq_half``      out  1      Half of the search's CTU
+``pq_slot``      out  2      Slot of the search's CTU
+``pq_block_x``   out  12     Block x in picture samples
+``pq_block_y``   out  12     Block y in picture samples
+``pq_ref``       out  1      Reference
+``pa_valid``     in   1      Answer, ``KME_PRED_LAT`` cycles after the query
+``pa_avail``     in   4      Left, above, above-right and co-located available
+``pa_left_*``    in   8/7    Left vector x and y
+``pa_above_*``   in   8/7    Above vector x and y
+``pa_aright_*``  in   8/7    Above-right vector x and y
+``pa_coloc_*``   in   16/16  Co-located vector x and y
+``pa_pmv_*``     in   8/7    Predicted vector x and y
+``prt_valid``    out  1      Retire of the oldest CTU
+``prt_ready``    in   1      Retire accepted
+``prt_half``     out  1      Half of the retired CTU
+``prt_drop``     out  1      The CTU was dropped under ``job_stop``
+===============  ===  =====  ====================================================
+
+Contexts
+--------
+
 Each of the four contexts runs one search as the interface document's search
-order fixes it. A context first reads its current tile from the current CTU
-buffer. Predictor points read their reference tile from the window. For the
-diamond rounds the context loads the 20x20 neighborhood of the center into
-its reuse registers with four window reads at offsets (0 or 4, 0 or 4) from
-the center's origin minus (2, 2), and after a move it shifts the array and
-refills at most three of those tiles. Window reads are clipped to the
-window's words with ``rd_use``.
+order fixes it. After dispatch a context reads its current tile from the
+current CTU buffer and waits for its predictor answer, and it starts the
+predictor round once both have arrived.
+
+The answer is registered with three derived values per predictor: the vector
+cut to the vector width, a keep bit and an outside bit. A predictor is kept
+when it is available, is not zero and differs from every earlier predictor of
+the round, all compared as 16-bit vectors with unavailable ones taken as zero.
+It is outside when \|px\| > RX or \|py\| > RY on its full width. The round
+scans zero and the four predictors in order. A predictor that is not kept is
+passed over without a flag, a kept one outside the window sets the edge flag,
+and the rest are evaluated. A kept predictor inside the window fits the
+vector width, so the cut is exact. The best point starts at zero, which is
+always evaluated first. Predictor points read their reference tile from the
+window, and the large diamond then starts around the best point.
+
+The context keeps the pmv of its search. The vector-cost indices of a point
+are min(\|px - pmvx\|, 63) and min(\|py - pmvy\|, 63), computed when the point
+is scanned and carried to the cost table lookup with the point.
+
+For the diamond rounds the context loads the 20x20 neighborhood of the center
+into its reuse registers with four window reads at offsets (0 or 4, 0 or 4)
+from the center's origin minus (2, 2), and after a move it shifts the array
+and refills at most three of those tiles. Window reads are clipped to the
+window's words with ``rd_use``. The reference register of a context is reset,
+because it selects which window's responses the context sees.
+
+Issue
+-----
 
 Each cycle the issue stage takes the next context in round-robin order that
 has a point ready and whose operand source is free. The operands reach the SAD
@@ -293,11 +564,184 @@ issue to the context's best-cost update is at most 12 cycles. The vector cost
 is looked up in the cost table during the two operand cycles.
 
 Bits 1:0 of every read and SAD tag name the context. Window tags also carry a
-neighborhood-read flag and the tile position in bits 4:2.
+neighborhood-read flag and the tile position in bits 4:2, and SAD tags carry
+the point number of the round in bits 4:2.
 
 Results are written to the results unit as each search finishes, in any
 order, with the record index and the half of its CTU. Two contexts that finish
 in one cycle are reported one after the other.
+
+Other block sizes
+-----------------
+
+Only 16x16 blocks pass the submit check, and the dispatcher is sized for them
+(16 blocks and 32 searches per CTU). In 8x8 mode a CTU holds 64 blocks, so the
+vectors grow to 128 positions per half, the position takes a 3-bit block row
+and column, the pick covers 256 positions, and the left dependency of block
+column 0 reads column 7 of the previous CTU. The above-right rule is the same
+with N = 8. Blocks of 32x32 and 64x64 need four and one positions per
+reference and stream their tiles from the window instead of the reuse
+registers, which the contexts do not do yet.
+
+Predictors
+==========
+
+``kme_pred`` keeps the final vectors that later searches take as spatial
+predictors, holds the co-located field entries of the CTUs in flight, computes
+the pmv and writes the output field. It answers one query per cycle, exactly
+``KME_PRED_LAT`` (2) cycles after the query transfer. ``kme_pred_retire``
+runs the retire of a CTU: the line-buffer write and the field beats.
+
+Port groups
+-----------
+
+The port groups of ``kme_pred`` are listed below. Every vector is two's
+complement.
+
+=========  ===========  =============================================================
+Group      Handshake    Use
+=========  ===========  =============================================================
+``ctu_*``  valid/ready  CTU k enters half k mod 2 and uses current slot k mod 4
+``q_*``    valid/ready  Predictor query of one dispatched search
+``a_*``    pulse        Answer: avail bits, left, above, above-right, co-located, pmv
+``f_*``    pulse        Finished search, the bus the search drives into the results
+``rt_*``   valid/ready  Retire of a CTU, finished (``rt_drop`` 0) or dropped
+``cl_*``   pulse        Co-located unit row from the fetch engine, always accepted
+``fw_*``   valid/ready  Field beat to the fetch engine, one per unit row
+=========  ===========  =============================================================
+
+``ctu_ready`` is low while the half still holds an earlier CTU. ``q_ready`` is
+low only in the cycles in which a retire writes the line buffer. ``idle`` is
+high when no retire is in progress and no field beat is held. It falls in the
+cycle after a retire transfer, so ``done`` of the search must be registered
+after that transfer.
+
+Storage
+-------
+
+Vectors are kept per 16x16 unit of the CTU, and a 32x32 or 64x64 block is kept
+at its top-left unit. The stores are listed below.
+
+==============  ==========================================  =========  =====================================
+Store           Size                                        Built of   Written by
+==============  ==========================================  =========  =====================================
+In-CTU vectors  2 halves x 2 refs x 16 units x 15 bits      Flops      Every finish
+Left column     2 refs x 4 unit rows x 15 bits              Flops      Finish of a block whose right edge is
+                                                                       a CTU edge inside the picture
+Line buffer     2 banks x 256 entries x 32 bits             Macros     Retire, bottom block row of the CTU
+Co-located      4 slots x 4 unit rows x 4 units x 64 bits   Flops      ``cl_wr_*``
+==============  ==========================================  =========  =====================================
+
+The line buffer holds one entry per block column at the job's block size.
+Block column c = bx / N is in bank c mod 2 at address c / 2, so the above and
+above-right entries of a query are in different banks and are read in one
+cycle. Its entry layout is listed below. The y fields are sign-extended to a
+byte and the pad bit is not read back.
+
+=====  ===============
+Bits   Field
+=====  ===============
+7:0    Reference 0 x
+15:8   Reference 0 y
+23:16  Reference 1 x
+31:24  Reference 1 y
+=====  ===============
+
+Queries
+-------
+
+In the transfer cycle the availability bits are formed from the rules of the
+interface document's Predictors section, the flop stores are read and the line
+buffer read is issued. In the next cycle the line data are selected, every
+unavailable predictor is set to zero and the component-wise median is taken.
+The answer is registered after that. The source of each spatial predictor is
+listed below.
+
+====================  ===================================  ============================================
+Predictor             Block position                       Source
+====================  ===================================  ============================================
+Left                  bx mod 64 not 0                      In-CTU vectors of the query's half
+Left                  bx mod 64 = 0, bx > 0                Left column
+Above, above-right    by mod 64 not 0                      In-CTU vectors of the query's half
+Above, above-right    by mod 64 = 0, that CTU still held   In-CTU vectors of the other half, bottom row
+Above, above-right    by mod 64 = 0, otherwise             Line buffer, columns c and c + 1
+====================  ===================================  ============================================
+
+The CTU above is still held only when the picture is one or two CTUs wide.
+Then the above block, or the above-right block of a CTU's top-right block, can
+lie in the previous CTU, which may not have retired yet. The other half is the
+source when it is held and its column and row are those of the neighbor's CTU.
+
+Retire
+------
+
+A retire with ``rt_drop`` 0 first writes the bottom block row of the CTU to
+the line buffer, two block columns per cycle in both banks. That is two write
+cycles for 16x16 blocks and one for 32x32 and 64x64. The row data are
+registered one cycle before the RAM write, so ``q_ready`` is low in the second
+and third cycles after the retire transfer for 16x16 blocks, and in the second
+for larger blocks. Entries of blocks outside the picture are written as well,
+because no query reads them.
+
+When ``prm_field_wr`` is set, one beat per unit row inside the picture then
+follows in unit-row order. Unit u of the beat has its 8 strobe bytes set when
+64 * col + 16u < W. Its data are the field entry of the interface document,
+with reference 1 zero for a one-reference job and zero data for a unit without
+strobes. In 32x32 and 64x64 modes each unit takes the vector of its block's
+top-left unit. The half is freed in the cycle that the last beat is taken, or
+after the line-buffer write when there are no beats. Under ``job_stop`` no new
+beat is loaded, a beat already offered is held until it is taken, and the half
+is then freed. A retire with ``rt_drop`` 1 frees the half in the next cycle.
+``job_clear`` returns every control register to its reset value. The stores
+are not cleared, because every entry is written in a job before it is read.
+
+Ordering
+--------
+
+The stores are safe only with the order of events that the dependency
+dispatch gives, and each case is listed here.
+
+* A finish reported in cycle t is written at the end of t, and a query
+  accepted in t + 1 reads the flops, so it sees the vector. The search
+  dispatches a query only after every search that gives one of its spatial
+  predictors has been reported.
+* A left-column entry of unit row i is written by the right block of row i of
+  CTU k and read by the first block of row i of CTU k + 1. The next write of
+  the entry comes from the right block of row i of CTU k + 1, which depends
+  through its left predictors on that CTU's first block of row i, so that
+  query has been accepted earlier.
+* The last CTU of a row does not write the left column. It can finish after
+  the first CTU of the next row, which runs beside it and does not depend on
+  it, has written its own right column.
+* The retire of CTU (c, r) writes only the columns of CTU column c. Their
+  old row r - 1 entries are read by the top row of CTU (c, r), which has
+  finished, and by the above-right of the top-right block of CTU (c - 1, r).
+  That query precedes the finish of the top-left block of CTU (c, r), which
+  takes it as its left predictor.
+* The top row of CTU k = (c, r + 1) reads the entries that CTUs (c, r) and
+  (c + 1, r) wrote. In a picture at least three CTUs wide both are k - 2 or
+  earlier, and their halves were freed, after the line-buffer write, before
+  CTU k was accepted. In narrower pictures the other-half path above applies.
+* A line-buffer write takes both banks for its cycle and ``q_ready`` is low.
+  Queries of the top row are the only reads.
+* The co-located rows of CTU k are written before its slot is full. The slot
+  is filled again only after its release, which follows the last search of
+  the CTU, so every query of CTU k reads its own rows.
+* CTU k enters half k mod 2 only after CTU k - 2 is freed, so a held CTU's
+  vectors are never overwritten while a query or the retire can read them.
+
+With SPATIAL clear no spatial predictor is read, and the stores are written
+only for the field beats.
+
+Block sizes
+-----------
+
+The submit check accepts 16x16 blocks only. The 32x32 and 64x64 indexing is
+built and covered by the unit test. The 8x8 mode is not built. It would need an
+8x8 grid of vectors per half and reference (64 entries instead of 16), an
+eight-entry left column, four line-buffer write steps, and field beats that
+take each unit's top-left 8x8 block. The line buffer already has the 512
+columns that it needs.
 
 Results
 =======
@@ -305,6 +749,59 @@ Results
 ``kme_results`` allocates halves in order, stores each finished search at
 {half, index}, and sends records in record order as the stream accepts them.
 A half is freed after its last record is sent. A trailer command is accepted
-when no record of the job is waiting to be sent in order. The unit then drops
-any stored records that follow a gap, sends the trailer with the job's record
-count (zero for a flushed job), and pulses ``trl_sent`` when it is accepted.
+when no record of the job is waiting to be sent in order and no finish is
+buffered. The unit then drops any stored records that follow a gap, sends the
+trailer with the job's record count (zero for a flushed job), and pulses
+``trl_sent`` when it is accepted.
+
+Record store
+------------
+
+``kme_results_store`` holds 256 records of 88 bits in two banks. The parts of
+the store are listed below.
+
+===============  ==============================  =============================
+Part             Size                            Built from
+===============  ==============================  =============================
+Bank 0, bank 1   128 rows of 88 bits each        Two 128x64 macros per bank
+                                                 through ``kme_ram_sp``, the
+                                                 top 40 bits written as zero
+Write buffers    Two finishes per bank           Flops
+Valid bits       One per record address          Flops in ``kme_results``
+===============  ==============================  =============================
+
+Records of one job alternate between the banks in send order. The first record
+of CTU k takes the bank parity p(k), with p(0) = 0 and
+p(k+1) = p(k) xor (nrec(k) mod 2). Record i of a half whose parity is p sits
+in bank (i mod 2) xor p, row {half, i >> 1}. The parity of each half is set at
+its allocation and returns to 0 with the pointers at a trailer or
+``job_clear``. Two reads issued in consecutive cycles therefore never use the
+same bank.
+
+A finish goes straight to its bank when that bank is not read in the cycle
+and its buffer is empty. Otherwise it joins the bank's buffer. A bank that is
+not read in a cycle writes the oldest finish of its buffer. Because a bank is
+read at most every other cycle, a buffered finish reaches its bank within
+three cycles. A read gives way only when its bank's buffer is full and a finish
+for the same bank arrives in that cycle, which keeps the buffer from
+overflowing. Four finishes in consecutive cycles aimed at the bank under read
+fill a buffer to two and refuse no read.
+
+The valid bit of a record is set when the record reaches its bank, not when
+its search finishes, so a record is read only after it is in the store. The
+bit is cleared when the read is issued.
+
+Read pipeline
+-------------
+
+The read pipeline holds one read in flight, a skid beat and the output beat.
+The next record in order is read when its valid bit is set and at most one of
+those three places stays taken after the cycle's stream transfer. Read data
+goes to the output beat when that is free or taken in the cycle, and otherwise
+to the skid beat. The output beat loads from the skid beat first. With
+``m_axis_tready`` high a record leaves in every cycle. When the stream is ready
+and idle, a record that finishes in cycle t is offered by cycle t+4.
+
+``idle`` is high when no half is held, no valid bit is set, both write
+buffers are empty and the read pipeline and output beat are empty.
+

@@ -1,6 +1,6 @@
-=========================================
+============================================
 Kiang-ME Motion Estimation Engine: Interface
-=========================================
+============================================
 
 .. sectnum::
 
@@ -17,9 +17,9 @@ Ports
 The block has one clock and one reset. Every port is synchronous to ``clk``.
 The ports of ``kme_top`` are listed below.
 
-============================  =====  ======  ==============================================
+============================  ====== ======  ==============================================
 Port                          Dir    Width   Use
-============================  =====  ======  ==============================================
+============================  ====== ======  ==============================================
 ``clk``                       in     1       Clock, 333 MHz
 ``rst_n``                     in     1       Synchronous reset, active low
 ``s_axil_awvalid/awready``    in/out 1       AXI4-Lite write address handshake
@@ -50,7 +50,7 @@ Port                          Dir    Width   Use
 ``m_axis_tdata``              out    128     Record or trailer beat
 ``m_axis_tlast``              out    1       Set on the trailer beat of each job
 ``irq``                       out    1       Level interrupt, active high
-============================  =====  ======  ==============================================
+============================  ====== ======  ==============================================
 
 Reset
 -----

@@ -1,6 +1,6 @@
-======================================
+============================================
 Kiang-ME Motion Estimation Engine: Test Plan
-======================================
+============================================
 
 .. sectnum::
 
