@@ -134,6 +134,8 @@ module kme_search_ctx #(
 
   localparam XW = `KME_MV_X_W;
   localparam YW = `KME_MV_Y_W;
+  localparam [5:0] X_STEP = XW;
+  localparam [5:0] Y_STEP = YW;
   localparam FW = `KME_FV_W;
   localparam SW = 14;
   localparam PN = `KME_PRED_N;
@@ -369,8 +371,8 @@ module kme_search_ctx #(
   wire in_pred_round = (kind_reg == KIND_PRED);
   wire [XW-1:0] diamond_x = center_x_reg + {{(XW - 3) {scan_off_x[2]}}, scan_off_x};
   wire [YW-1:0] diamond_y = center_y_reg + {{(YW - 3) {scan_off_y[2]}}, scan_off_y};
-  wire [XW-1:0] cand_x = in_pred_round ? round_x[k_reg*XW+:XW] : diamond_x;
-  wire [YW-1:0] cand_y = in_pred_round ? round_y[k_reg*YW+:YW] : diamond_y;
+  wire [XW-1:0] cand_x = in_pred_round ? round_x[{3'b000, k_reg}*X_STEP+:XW] : diamond_x;
+  wire [YW-1:0] cand_y = in_pred_round ? round_y[{3'b000, k_reg}*Y_STEP+:YW] : diamond_y;
 
   wire [XW:0] diamond_x_wide = {diamond_x[XW-1], diamond_x};
   wire [YW:0] diamond_y_wide = {diamond_y[YW-1], diamond_y};
@@ -429,8 +431,8 @@ module kme_search_ctx #(
   wire [2:0] result_off_y = result_offset[2:0];
   wire [XW-1:0] result_diamond_x = center_x_reg + {{(XW - 3) {result_off_x[2]}}, result_off_x};
   wire [YW-1:0] result_diamond_y = center_y_reg + {{(YW - 3) {result_off_y[2]}}, result_off_y};
-  wire [XW-1:0] result_x = in_pred_round ? round_x[sr_k*XW+:XW] : result_diamond_x;
-  wire [YW-1:0] result_y = in_pred_round ? round_y[sr_k*YW+:YW] : result_diamond_y;
+  wire [XW-1:0] result_x = in_pred_round ? round_x[{3'b000, sr_k}*X_STEP+:XW] : result_diamond_x;
+  wire [YW-1:0] result_y = in_pred_round ? round_y[{3'b000, sr_k}*Y_STEP+:YW] : result_diamond_y;
   wire result_better = sr_valid && (!best_valid_reg || (sr_cost < best_cost_reg));
 
   // ---------------------------------------------------------------------------

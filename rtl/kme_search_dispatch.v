@@ -173,7 +173,7 @@ module kme_search_dispatch (
   endgenerate
 
   wire [2:0] pick_group = lowest8(group_any);
-  wire [7:0] group_ready = ready_ordered[8*pick_group+:8];
+  wire [7:0] group_ready = ready_ordered[{pick_group, 3'b000}+:8];
   wire [PW:0] pick_ordered = {pick_group, lowest8(group_ready)};
 
   wire pick_half = pick_ordered[PW] ^ ctu_head;
