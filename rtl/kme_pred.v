@@ -100,11 +100,12 @@ module kme_pred (
   // ---------------------------------------------------------------------------
   // Block size
   // ---------------------------------------------------------------------------
-  // Vectors are kept per 16x16 unit, and a 32x32 or 64x64 block is kept at its
-  // top-left unit. The unit step of a 64x64 block is 4, which is 0 in two bits.
+  // Vectors are kept on the 8x8 grid of the CTU, and a larger block is kept at
+  // its top-left cell. The grid step of a 64x64 block is 8, which is 0 in three
+  // bits, so its neighbors inside the CTU fold onto itself and are never used.
   wire [   6:0] block_size = 7'd8 << prm_block;
-  wire [   1:0] unit_step = {prm_block == `KME_BLK_32, prm_block == `KME_BLK_16};
-  wire [   1:0] bottom_unit = 2'd0 - unit_step;
+  wire [   2:0] grid_step = 3'd1 << prm_block;
+  wire [   2:0] bottom_row = 3'd0 - grid_step;
 
   // ---------------------------------------------------------------------------
   // Halves
@@ -112,8 +113,8 @@ module kme_pred (
   reg  [   1:0] alloc_reg;
   reg  [   1:0] alloc_next;
 
-  reg  [CW-1:0] half_col_reg                                                     [0:1];
-  reg  [CW-1:0] half_row_reg                                                     [0:1];
+  reg  [CW-1:0] half_col_reg                      [0:1];
+  reg  [CW-1:0] half_row_reg                      [0:1];
 
   wire          free_valid;
   wire          free_half;
@@ -142,13 +143,13 @@ module kme_pred (
   // ---------------------------------------------------------------------------
   // In-CTU vectors and left column
   // ---------------------------------------------------------------------------
-  // Store index is {half, reference, unit row, unit column}. The left column
+  // Store index is {half, reference, grid row, grid column}. The left column
   // keeps the right block column of the previous CTU of the row, per
-  // reference and unit row. A CTU whose right neighbor lies outside the picture
+  // reference and grid row. A CTU whose right neighbor lies outside the picture
   // does not write it, because that CTU can still finish after the first CTU
   // of the next row has written its own right column.
-  reg  [VW-1:0] store_reg                                                     [0:63];
-  reg  [VW-1:0] left_column_reg                                               [ 0:7];
+  reg  [VW-1:0] store_reg                                                     [0:255];
+  reg  [VW-1:0] left_column_reg                                               [ 0:15];
 
   wire          f_right_edge = ({1'b0, f_block_x[5:0]} + block_size) == 7'd64;
   wire [  13:0] f_next_x = {2'b00, f_block_x} + {7'd0, block_size};
@@ -156,8 +157,8 @@ module kme_pred (
   wire          f_left_write = f_valid && f_right_edge && f_next_inside;
 
   always @(posedge clk) begin
-    if (f_valid) store_reg[{f_half, f_ref, f_block_y[5:4], f_block_x[5:4]}] <= {f_mv_y, f_mv_x};
-    if (f_left_write) left_column_reg[{f_ref, f_block_y[5:4]}] <= {f_mv_y, f_mv_x};
+    if (f_valid) store_reg[{f_half, f_ref, f_block_y[5:3], f_block_x[5:3]}] <= {f_mv_y, f_mv_x};
+    if (f_left_write) left_column_reg[{f_ref, f_block_y[5:3]}] <= {f_mv_y, f_mv_x};
   end
 
   // ---------------------------------------------------------------------------
@@ -168,6 +169,8 @@ module kme_pred (
   wire [3:0] coloc_write_row = {cl_wr_slot, cl_wr_urow};
   wire [1:0] q_unit_x = q_block_x[5:4];
   wire [1:0] q_unit_y = q_block_y[5:4];
+  wire [2:0] q_grid_x = q_block_x[5:3];
+  wire [2:0] q_grid_y = q_block_y[5:3];
   genvar gc;
 
   generate
@@ -215,13 +218,16 @@ module kme_pred (
   wire aright_in_line = q_top && !aright_in_other;
 
   // Store reads
-  wire [5:0] left_index = {q_half, q_ref, q_unit_y, q_unit_x - unit_step};
-  wire [1:0] above_unit_y = q_top ? bottom_unit : q_unit_y - unit_step;
+  wire [2:0] left_grid_x = q_grid_x - grid_step;
+  wire [2:0] above_grid_y = q_top ? bottom_row : q_grid_y - grid_step;
+  wire [2:0] aright_grid_x = q_grid_x + grid_step;
   wire above_half = q_top ? q_other : q_half;
-  wire [5:0] above_index = {above_half, q_ref, above_unit_y, q_unit_x};
-  wire [5:0] aright_index = {above_half, q_ref, above_unit_y, q_unit_x + unit_step};
+  wire [7:0] left_index = {q_half, q_ref, q_grid_y, left_grid_x};
+  wire [7:0] above_index = {above_half, q_ref, above_grid_y, q_grid_x};
+  wire [7:0] aright_index = {above_half, q_ref, above_grid_y, aright_grid_x};
+  wire [3:0] left_column_index = {q_ref, q_grid_y};
 
-  wire [VW-1:0] left_vector = q_first_col ? left_column_reg[{q_ref, q_unit_y}] :
+  wire [VW-1:0] left_vector = q_first_col ? left_column_reg[left_column_index] :
                                             store_reg[left_index];
   wire [VW-1:0] above_vector = store_reg[above_index];
   wire [VW-1:0] aright_vector = store_reg[aright_index];
@@ -406,17 +412,17 @@ module kme_pred (
   // ---------------------------------------------------------------------------
   // Retire: line-buffer write and field beats
   // ---------------------------------------------------------------------------
-  wire            row_half;
-  wire [     1:0] row_unit;
-  wire [8*VW-1:0] row_data;
-  genvar gr, gu;
+  wire             row_half;
+  wire [      2:0] row_grid;
+  wire [16*VW-1:0] row_data;
+  genvar gr, gg;
 
   generate
     for (gr = 0; gr < 2; gr = gr + 1) begin : g_row_ref
-      for (gu = 0; gu < 4; gu = gu + 1) begin : g_row_unit
+      for (gg = 0; gg < 8; gg = gg + 1) begin : g_row_cell
         localparam [0:0] REF = gr;
-        localparam [1:0] UNIT = gu;
-        assign row_data[VW*(4*gr+gu)+:VW] = store_reg[{row_half, REF, row_unit, UNIT}];
+        localparam [2:0] CELL = gg;
+        assign row_data[VW*(8*gr+gg)+:VW] = store_reg[{row_half, REF, row_grid, CELL}];
       end
     end
   endgenerate
@@ -438,7 +444,7 @@ module kme_pred (
       .rt_col      (half_col_reg[rt_half]),
       .rt_row      (half_row_reg[rt_half]),
       .row_half    (row_half),
-      .row_unit    (row_unit),
+      .row_grid    (row_grid),
       .row_data    (row_data),
       .lb_write    (lb_write),
       .lb_wr_en    (lb_wr_en),

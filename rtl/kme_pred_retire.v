@@ -24,10 +24,10 @@ module kme_pred_retire (
     input  wire [`KME_CTU_IDX_W-1:0] rt_col,
     input  wire [`KME_CTU_IDX_W-1:0] rt_row,
 
-    // One unit row of the store, both references
-    output wire                                   row_half,
-    output wire [                            1:0] row_unit,
-    input  wire [8*(`KME_MV_X_W+`KME_MV_Y_W)-1:0] row_data,
+    // One grid row of the store, both references
+    output wire                                    row_half,
+    output wire [                             2:0] row_grid,
+    input  wire [16*(`KME_MV_X_W+`KME_MV_Y_W)-1:0] row_data,
 
     // Line-buffer write, both banks
     output wire        lb_write,
@@ -64,20 +64,29 @@ module kme_pred_retire (
   // ---------------------------------------------------------------------------
   // Block size
   // ---------------------------------------------------------------------------
-  wire [   1:0] unit_step = {prm_block == `KME_BLK_32, prm_block == `KME_BLK_16};
-  wire [   1:0] bottom_unit = 2'd0 - unit_step;
-  wire [   1:0] unit_mask = ~(unit_step - 2'd1);
-  wire          block_64 = (prm_block == `KME_BLK_64);
+  // Grid cells of 8x8 samples. The mask keeps the top-left cell of a block.
+  wire [2:0] grid_step = 3'd1 << prm_block;
+  wire [2:0] bottom_row = 3'd0 - grid_step;
+  wire [2:0] grid_mask = ~(grid_step - 3'd1);
+  wire       block_64 = (prm_block == `KME_BLK_64);
 
-  // Two block columns per write step, so 16x16 takes two steps
-  wire [   2:0] write_steps = (prm_block == `KME_BLK_16) ? 3'd2 : 3'd1;
+  // Two block columns per write step
+  reg  [2:0] write_steps;
 
-  // Store row as {reference, unit}
-  wire [VW-1:0] row_vector                                                       [0:7];
+  always @* begin
+    case (prm_block)
+      `KME_BLK_8:  write_steps = 3'd4;
+      `KME_BLK_16: write_steps = 3'd2;
+      default:     write_steps = 3'd1;
+    endcase
+  end
+
+  // Store row as {reference, grid column}
+  wire [VW-1:0] row_vector[0:15];
   genvar gv;
 
   generate
-    for (gv = 0; gv < 8; gv = gv + 1) begin : g_row_vector
+    for (gv = 0; gv < 16; gv = gv + 1) begin : g_row_vector
       assign row_vector[gv] = row_data[VW*gv+:VW];
     end
   endgenerate
@@ -109,7 +118,7 @@ module kme_pred_retire (
   assign free_valid = retire_end;
   assign free_half  = half_reg;
   assign row_half   = half_reg;
-  assign row_unit   = writing ? bottom_unit : (urow_reg & unit_mask);
+  assign row_grid   = writing ? bottom_row : ({urow_reg, 1'b0} & grid_mask);
 
   // Unit rows inside the picture
   wire [1:0] urow_after = urow_reg + 2'd1;
@@ -184,20 +193,20 @@ module kme_pred_retire (
   reg     [   1:0] lb_en_next;
   reg     [   7:0] lb_addr_next                               [0:1];
   reg     [  31:0] lb_data_next                               [0:1];
-  reg     [   1:0] block_index;
-  reg     [   1:0] block_unit;
+  reg     [   2:0] block_index;
+  reg     [   2:0] block_cell;
   reg     [VW-1:0] vector0;
   reg     [VW-1:0] vector1;
   integer          b;
 
   always @* begin
     for (b = 0; b < 2; b = b + 1) begin
-      block_index     = block_64 ? 2'd0 : {step_reg[0], b[0]};
-      block_unit      = block_index * unit_step;
-      vector0         = row_vector[{1'b0, block_unit}];
-      vector1         = row_vector[{1'b1, block_unit}];
+      block_index     = block_64 ? 3'd0 : {step_reg, b[0]};
+      block_cell      = block_index << prm_block;
+      vector0         = row_vector[{1'b0, block_cell}];
+      vector1         = row_vector[{1'b1, block_cell}];
       lb_en_next[b]   = block_64 ? (column_base[0] == b[0]) : 1'b1;
-      lb_addr_next[b] = column_base[8:1] + {7'd0, block_index[1]};
+      lb_addr_next[b] = column_base[8:1] + {6'd0, block_index[2:1]};
       lb_data_next[b] = {vector1[VW-1], vector1, vector0[VW-1], vector0};
     end
   end
@@ -227,8 +236,9 @@ module kme_pred_retire (
   // ---------------------------------------------------------------------------
   // Field beats
   // ---------------------------------------------------------------------------
-  // A unit of a 32x32 or 64x64 block takes the vector of the block's top-left
-  // unit. Units past the right edge get no strobe and zero data.
+  // A unit takes the vector of the block that holds its top-left sample, which
+  // in 8x8 mode is the top-left block of the unit. Units past the right edge
+  // get no strobe and zero data.
   reg                           fw_valid_reg;
   reg     [                1:0] fw_urow_reg;
   reg     [`KME_AXI_STRB_W-1:0] fw_strb_reg;
@@ -236,7 +246,7 @@ module kme_pred_retire (
 
   reg     [`KME_AXI_STRB_W-1:0] beat_strb;
   reg     [`KME_AXI_DATA_W-1:0] beat_data;
-  reg     [                1:0] source_unit;
+  reg     [                2:0] source_cell;
   reg                           unit_inside;
   reg     [             VW-1:0] unit_vector0;
   reg     [             VW-1:0] unit_vector1;
@@ -250,10 +260,10 @@ module kme_pred_retire (
     beat_strb = {`KME_AXI_STRB_W{1'b0}};
     beat_data = {`KME_AXI_DATA_W{1'b0}};
     for (u = 0; u < UNITS; u = u + 1) begin
-      source_unit = u[1:0] & unit_mask;
+      source_cell = {u[1:0], 1'b0} & grid_mask;
       unit_inside = {1'b0, col_reg, u[1:0], 4'd0} < prm_width;
-      unit_vector0 = row_vector[{1'b0, source_unit}];
-      unit_vector1 = row_vector[{1'b1, source_unit}];
+      unit_vector0 = row_vector[{1'b0, source_cell}];
+      unit_vector1 = row_vector[{1'b1, source_cell}];
       ref1_x = prm_two_ref ? {{(FV - XW) {unit_vector1[XW-1]}}, unit_vector1[XW-1:0]} : {FV{1'b0}};
       ref1_y = prm_two_ref ? {{(FV - YW) {unit_vector1[VW-1]}}, unit_vector1[VW-1:XW]} : {FV{1'b0}};
       beat_strb[8*u+:8] = {8{unit_inside}};

@@ -112,6 +112,19 @@ module kme_pred_sva (
   a_query_not_on_write :
   assert property (@(posedge clk) disable iff (!rst_n) lb_write |-> !q_ready);
 
+  // One retire writes at most eight block columns, two per cycle
+  localparam int LineWriteMax = 4;
+  logic [2:0] write_run_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) write_run_reg <= '0;
+    else if (!lb_write) write_run_reg <= '0;
+    else if (write_run_reg != 3'd7) write_run_reg <= write_run_reg + 3'd1;
+  end
+
+  a_line_write_length :
+  assert property (@(posedge clk) disable iff (!rst_n || job_clear) write_run_reg <= LineWriteMax);
+
   // ---------------------------------------------------------------------------
   // Field beats
   // ---------------------------------------------------------------------------

@@ -5,8 +5,8 @@
 
 module tb_pred;
 
-  localparam MAX_BC = 256;
-  localparam MAX_BR = 144;
+  localparam MAX_BC = 512;
+  localparam MAX_BR = 288;
   localparam MAX_CTU = 64 * 36;
   localparam WATCHDOG = 4000000;
   localparam STALL_MAX = 5000;
@@ -159,6 +159,7 @@ module tb_pred;
   // Job plan
   // ---------------------------------------------------------------------------
   string               scenario;
+  int                  block_override;
   int                  kind;
   int                  phase;
   int                  width;
@@ -488,6 +489,27 @@ module tb_pred;
         bsize = (job % 3 == 0) ? 16 : (job % 3 == 1) ? 32 : 64;
         width = (pick < 50) ? 8 * $urandom_range(8, 64) : 8 * $urandom_range(8, 200);
       end
+      "sizes": begin
+        bsize = 8 << (job % 4);
+        width = (pick < 50) ? 8 * $urandom_range(8, 64) : 8 * $urandom_range(8, 200);
+      end
+      "small": begin
+        // Widths against predictor sets, so that 20 jobs pair each of the
+        // five widths with each of the four sets
+        bsize = 8;
+        case (job % 5)
+          0: width = 64;
+          1: width = 72;
+          2: width = 200;
+          3: width = 1928;
+          default: width = 4096;
+        endcase
+        if (width >= 1928) height = 64 * $urandom_range(1, 2) + $urandom_range(1, 63);
+        else if (job % 10 == 1) height = 2304 - 8 * $urandom_range(1, 7);
+        spatial = (job % 4 < 2);
+        coloc   = (job % 2 == 0);
+        nref    = 1 + (job / 10) % 2;
+      end
       "stop": begin
         kind  = K_STOP;
         width = 8 * $urandom_range(8, 80);
@@ -511,8 +533,9 @@ module tb_pred;
       end
     endcase
 
-    if (kind == K_DONE && scenario != "full" && scenario != "widths" && $urandom_range(0, 99) < 15)
-      kind = K_STOP;
+    if (block_override != 0) bsize = block_override;
+    if (kind == K_DONE && scenario != "full" && scenario != "widths" && scenario != "small")
+      if ($urandom_range(0, 99) < 15) kind = K_STOP;
     cols         = (width + 63) / 64;
     rows         = (height + 63) / 64;
     nctu         = cols * rows;
@@ -548,8 +571,8 @@ module tb_pred;
 
     // Model state
     for (int r = 0; r < 2; r++)
-      for (int y = 0; y < MAX_BR; y++)
-        for (int x = 0; x < MAX_BC; x++) begin
+      for (int y = 0; y < rows * 64 / bsize; y++)
+        for (int x = 0; x < cols * 64 / bsize; x++) begin
           state[r][y][x] = S_IDLE;
           mv_x[r][y][x]  = 999;
           mv_y[r][y][x]  = 999;
@@ -582,13 +605,18 @@ module tb_pred;
 
     prm_width         = width[`KME_WIDTH_W-1:0];
     prm_height        = height[`KME_HEIGHT_W-1:0];
-    prm_block         = (bsize == 16) ? `KME_BLK_16 : (bsize == 32) ? `KME_BLK_32 : `KME_BLK_64;
-    prm_two_ref       = (nref == 2);
-    prm_spatial       = spatial;
-    prm_coloc         = coloc;
-    prm_field_wr      = field_wr;
-    job_stop          = 1'b0;
-    phase             = skip_clear ? P_RUN : P_CLEAR;
+    case (bsize)
+      8:       prm_block = `KME_BLK_8;
+      16:      prm_block = `KME_BLK_16;
+      32:      prm_block = `KME_BLK_32;
+      default: prm_block = `KME_BLK_64;
+    endcase
+    prm_two_ref  = (nref == 2);
+    prm_spatial  = spatial;
+    prm_coloc    = coloc;
+    prm_field_wr = field_wr;
+    job_stop     = 1'b0;
+    phase        = skip_clear ? P_RUN : P_CLEAR;
     jobs_run++;
     $display("job %0d: %0dx%0d block %0d refs %0d spatial %0d coloc %0d field %0d kind %0d", job,
              width, height, bsize, nref, spatial, coloc, field_wr, kind);
@@ -860,7 +888,7 @@ module tb_pred;
     int k, bx, by, r, steps;
 
     // Query ready: only a line-buffer write may hold it off
-    steps = (bsize == 16) ? 2 : 1;
+    steps = (bsize == 8) ? 4 : (bsize == 16) ? 2 : 1;
     if (q_ready !== 1'b1 && !job_clear) begin
       if (!(int'(cycle) - last_write_retire >= 2 && int'(cycle) - last_write_retire <= 1 + steps))
         fail("q_ready low with no line-buffer write");
@@ -1018,6 +1046,12 @@ module tb_pred;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 8;
+    if (!$value$plusargs("block=%d", block_override)) block_override = 0;
+    if (!(block_override inside {0, 8, 16, 32, 64})) begin
+      $display("TEST FAILED");
+      $error("+block=%0d is not a block size", block_override);
+      $finish;
+    end
     void'($urandom(seed));
 
     job_clear       = 1'b0;
@@ -1063,6 +1097,9 @@ module tb_pred;
     if (scenario == "narrow" && above_in_flight == 0)
       fail("no top-row query while the CTU above was in flight");
     if (scenario == "stop" && stops == 0) fail("no stop");
+    if (scenario == "small" && (left_column_uses == 0 || line_above_uses == 0 ||
+                                line_aright_next_ctu == 0 || write_stalls == 0))
+      fail("no left column, line-buffer or held query in the 8x8 jobs");
     if (scenario == "reset" && (resets == 0 || first_cycle_takes == 0))
       fail("no reset, or no CTU taken in the first cycle after one");
 
