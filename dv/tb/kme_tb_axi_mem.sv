@@ -61,12 +61,45 @@ interface kme_tb_axi_mem (
   int              next_beat [32];
   longint          due       [32];
   int              error_beat[32];
+  longint          accepted_at[32];
 
   longint          cycle      = 0;
   int              shown_id   = 0;
   int              r_wait     = 0;
   bit              ar_stalled = 0;
   bit [63:0]       ar_held    = 0;
+
+  // ---------------------------------------------------------------------------
+  // Writes in flight, in order
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint unsigned address;
+    int              id;
+    longint          cycle;
+  } kme_tb_aw;
+
+  typedef struct {
+    bit [255:0] data;
+    bit [31:0]  strobes;
+    bit         last;
+    longint     cycle;
+  } kme_tb_w;
+
+  typedef struct {
+    int       id;
+    bit [1:0] resp;
+    longint   due;
+    longint   cycle;
+  } kme_tb_b;
+
+  kme_tb_aw        aw_queue[$];
+  kme_tb_w         w_queue[$];
+  kme_tb_b         b_queue[$];
+  int              b_wait     = 0;
+  bit              aw_stalled = 0;
+  bit [52:0]       aw_held    = 0;
+  bit              w_stalled  = 0;
+  bit [288:0]      w_held     = 0;
 
   initial begin
     for (int i = 0; i < 32; i++) busy[i] = 0;
@@ -111,11 +144,20 @@ interface kme_tb_axi_mem (
       fail($sformatf("AR addr %h: %0d reads in flight, limit %0d", araddr, store.in_flight + 1,
                      store.read_limit));
     for (int b = 0; b <= arlen; b++)
-      if (store.area_of(address + 32 * b) < 0)
-        fail($sformatf("AR addr %h len %0d: beat %0d at %h is outside every picture",
+      if (store.read_source(address + 32 * b) < 0)
+        fail($sformatf("AR addr %h len %0d: beat %0d at %h is outside every buffer of the running job",
                        araddr, arlen, b, address + 32 * b));
+    area = store.read_source(address);
+    if (area == int'(`KME_SRC_FIELD_RD)) begin
+      if (arlen != 0)
+        fail($sformatf("AR addr %h: field read of %0d beats", araddr, int'(arlen) + 1));
+      if (store.field_reads.exists(address >> 5))
+        fail($sformatf("AR addr %h: field beat read twice in one job", araddr));
+      store.field_reads[address>>5] = 1;
+    end
 
     busy[arid]       = 1;
+    accepted_at[arid] = cycle;
     start[arid]      = address;
     length[arid]     = int'(arlen) + 1;
     next_beat[arid]  = 0;
@@ -126,16 +168,15 @@ interface kme_tb_axi_mem (
     store.read_bytes += 32 * (longint'(arlen) + 1);
     store.bursts++;
 
-    area = store.area_of(address);
-    store.source_bursts[store.areas[area].source]++;
+    store.source_bursts[area]++;
     if (store.slverr_burst > 0 && !store.slverr_sent &&
-        (store.slverr_source < 0 || store.areas[area].source == store.slverr_source)) begin
+        (store.slverr_source < 0 || area == store.slverr_source)) begin
       store.slverr_count++;
       if (store.slverr_count == store.slverr_burst) begin
         error_beat[arid] = store.slverr_beat < length[arid] ? store.slverr_beat : length[arid] - 1;
         store.slverr_sent      = 1;
         store.slverr_addr      = address;
-        store.slverr_area      = store.areas[area].source;
+        store.slverr_area      = area;
         note($sformatf("SLVERR on burst %0d at %h, beat %0d of %0d", store.bursts, address,
                        error_beat[arid], length[arid]));
       end
@@ -164,25 +205,126 @@ interface kme_tb_axi_mem (
     rlast  <= next_beat[id] == length[id] - 1;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Write address, data and response
+  // ---------------------------------------------------------------------------
+  function automatic void accept_write_address();
+    kme_tb_aw request;
+
+    if ($isunknown({awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos}))
+      fail($sformatf("AW with unknown bits: id %h addr %h len %h", awid, awaddr, awlen));
+    if (awsize != `KME_AXI_SIZE_32B || awburst != `KME_AXI_BURST_INCR || awlen != 0 || awid != 0)
+      fail($sformatf("AW addr %h: awid %0d awlen %0d awsize %0d awburst %0d", awaddr, awid, awlen,
+                     awsize, awburst));
+    if (awcache != `KME_AXI_CACHE || awprot != `KME_AXI_PROT || awlock != 0 || awqos != 0)
+      fail($sformatf("AW addr %h: awcache %b awprot %b awlock %b awqos %b", awaddr, awcache,
+                     awprot, awlock, awqos));
+    if (awaddr[4:0] != 0)
+      fail($sformatf("AW addr %h not 32-byte aligned", awaddr));
+    request.address = longint'(awaddr);
+    request.id      = int'(awid);
+    request.cycle   = cycle;
+    aw_queue.push_back(request);
+  endfunction
+
+  function automatic void accept_write_data();
+    kme_tb_w beat;
+
+    if ($isunknown({wstrb, wlast}))
+      fail($sformatf("W beat with unknown strobes or last: %h %b", wstrb, wlast));
+    for (int k = 0; k < 32; k++)
+      if (wstrb[k] && $isunknown(wdata[8*k+:8]))
+        fail($sformatf("W beat with unknown data under strobe %0d", k));
+    if (!wlast)
+      fail("W beat of a single-beat write without wlast");
+    beat.data    = wdata;
+    beat.strobes = wstrb;
+    beat.last    = wlast;
+    beat.cycle   = cycle;
+    w_queue.push_back(beat);
+  endfunction
+
+  // An address and its data meet here whichever came first
+  function automatic void pair_writes();
+    while (aw_queue.size() != 0 && w_queue.size() != 0) begin
+      kme_tb_aw request = aw_queue.pop_front();
+      kme_tb_w  beat    = w_queue.pop_front();
+      kme_tb_b  response;
+
+      store.check_write(request.address, beat.strobes);
+      response.id    = request.id;
+      response.resp  = 2'b00;
+      response.due   = cycle + longint'($urandom_range(store.wlat_max, store.wlat_min));
+      response.cycle = request.cycle < beat.cycle ? request.cycle : beat.cycle;
+      if (store.wslverr_write > 0 && !store.wslverr_sent &&
+          ++store.wslverr_count == store.wslverr_write) begin
+        response.resp      = 2'b10;
+        store.wslverr_sent = 1;
+        store.wslverr_addr = request.address;
+        note($sformatf("SLVERR on field write %0d at %h", store.wslverr_count, request.address));
+      end
+      store.write_beat(request.address, beat.data, beat.strobes);
+      store.writes++;
+      b_queue.push_back(response);
+    end
+  endfunction
+
+  function automatic void show_response();
+    if (b_queue.size() == 0 || b_queue[0].due > cycle ||
+        $urandom_range(99) >= store.bvalid_pct) begin
+      bvalid <= 0;
+      return;
+    end
+    bvalid <= 1;
+    bid    <= 5'(b_queue[0].id);
+    bresp  <= b_queue[0].resp;
+  endfunction
+
+  // Checked one edge after a trailer, so that a transaction completed in
+  // the trailer's own cycle counts as complete whatever the order of the
+  // always blocks. Only transactions accepted after the trailer may be open.
+  function automatic void check_quiet();
+    if (store.quiet_cycle < 0 || cycle <= store.quiet_cycle) return;
+    for (int i = 0; i < 32; i++)
+      if (busy[i] && accepted_at[i] < store.quiet_cycle)
+        fail($sformatf("read id %0d at %h still open when the trailer was accepted", i, start[i]));
+    foreach (aw_queue[i])
+      if (aw_queue[i].cycle < store.quiet_cycle)
+        fail($sformatf("write at %h still open when the trailer was accepted", aw_queue[i].address));
+    foreach (w_queue[i])
+      if (w_queue[i].cycle < store.quiet_cycle)
+        fail("write data still open when the trailer was accepted");
+    foreach (b_queue[i])
+      if (b_queue[i].cycle < store.quiet_cycle)
+        fail("write response still open when the trailer was accepted");
+    store.quiet_cycle = -1;
+  endfunction
+
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
       // Outstanding reads are forgotten, and AR is ready in the first cycle after
       for (int i = 0; i < 32; i++) busy[i] = 0;
       store.in_flight  = 0;
+      store.quiet_cycle = -1;
+      aw_queue.delete();
+      w_queue.delete();
+      b_queue.delete();
       r_wait     = 0;
+      b_wait     = 0;
       ar_stalled = 0;
+      aw_stalled = 0;
+      w_stalled  = 0;
       arready <= 1;
       rvalid  <= 0;
       awready <= 1;
       wready  <= 1;
       bvalid  <= 0;
     end else begin
-      if ($isunknown({arvalid, rready, awvalid, wvalid}))
-        fail($sformatf("AXI manager valid or ready unknown: arvalid %b rready %b awvalid %b wvalid %b",
-                       arvalid, rready, awvalid, wvalid));
-      if (awvalid || wvalid)
-        fail($sformatf("AXI write offered (awaddr %h), none is expected", awaddr));
+      if ($isunknown({arvalid, rready, awvalid, wvalid, bready}))
+        fail($sformatf({"AXI manager valid or ready unknown: arvalid %b rready %b awvalid %b ",
+                        "wvalid %b bready %b"}, arvalid, rready, awvalid, wvalid, bready));
+      check_quiet();
 
       if (ar_stalled && (!arvalid || {arid, araddr[39:0], arlen} != ar_held[52:0]))
         fail("AR payload changed or valid dropped before arready");
@@ -210,7 +352,39 @@ interface kme_tb_axi_mem (
       end else begin
         show_beat();
       end
+
+      // Write address and data
+      if (aw_stalled && (!awvalid || {awid, awaddr, awlen} != aw_held))
+        fail("AW payload changed or valid dropped before awready");
+      if (awvalid && awready) accept_write_address();
+      aw_stalled = awvalid && !awready;
+      aw_held    = {awid, awaddr, awlen};
+      awready <= $urandom_range(99) < store.awready_pct;
+
+      if (w_stalled && (!wvalid || {wlast, wstrb, wdata} !== w_held))
+        fail("W payload changed or valid dropped before wready");
+      if (wvalid && wready) accept_write_data();
+      w_stalled = wvalid && !wready;
+      w_held    = {wlast, wstrb, wdata};
+      wready <= $urandom_range(99) < store.wready_pct;
+      pair_writes();
+
+      // Write response, in order
+      if (bvalid) begin
+        if (bready) begin
+          void'(b_queue.pop_front());
+          b_wait = 0;
+          show_response();
+        end else begin
+          b_wait++;
+          if (b_wait > store.rready_bound)
+            fail($sformatf("B response not accepted in %0d cycles", store.rready_bound));
+        end
+      end else begin
+        show_response();
+      end
     end
+    store.writes_open = aw_queue.size() + w_queue.size() + b_queue.size();
   end
 
 endinterface

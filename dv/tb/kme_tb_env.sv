@@ -140,6 +140,8 @@ package kme_tb_env_pkg;
     string                input_dir  = "build/inputs";
     string                generator  = "testsrc2";
     int                   read_limit = 32;
+    bit                   two_ref;
+    bit                   ten_bit;
     bit                   random_init;
     longint unsigned      next_base  = 'h1_0000;
     logic [31:0]          written[logic [11:0]];
@@ -157,6 +159,8 @@ package kme_tb_env_pkg;
       void'($value$plusargs("gen=%s", generator));
       void'($value$plusargs("limit=%d", read_limit));
       random_init = $test$plusargs("random_init");
+      two_ref     = $test$plusargs("two_ref");
+      ten_bit     = $test$plusargs("ten_bit");
     endfunction
 
     task tick(int cycles = 1);
@@ -203,21 +207,27 @@ package kme_tb_env_pkg;
       next_tag   = (next_tag * 37 + 11) & 'hFFFF;
       job.width  = width;
       job.height = height;
-      job.pitch  = 128 * ceil_div(width, 128);
+      job.pitch  = 128 * ceil_div(width * (ten_bit ? 2 : 1), 128);
       job.rx     = 64;
       job.ry     = 32;
       job.cap    = 16;
       job.limit  = read_limit;
+      job.two_ref   = two_ref;
+      job.ten_bit   = ten_bit;
+      job.high_bits = ten_bit;
       random_costs(job);
       return job;
     endfunction
 
+    // Reference 1 takes the clip frame that neither of the others uses
     function void use_file(kme_tb_job job, string name, int frame_cur, int frame_ref);
-      string path = $sformatf("%s/%s_%0dx%0d_8.raw", input_dir, name, job.width, job.height);
-      job.cur.path   = path;
+      string stem = $sformatf("%s/%s_%0dx%0d", input_dir, name, job.width, job.height);
+      job.cur.stem   = stem;
       job.cur.frame  = frame_cur;
-      job.ref0.path  = path;
+      job.ref0.stem  = stem;
       job.ref0.frame = frame_ref;
+      job.ref1.stem  = stem;
+      job.ref1.frame = frame_cur != frame_ref ? 3 - frame_cur - frame_ref : frame_ref;
     endfunction
 
     function void use_synth(kme_tb_job job, int kind, int seed_cur, int seed_ref);
@@ -225,6 +235,9 @@ package kme_tb_env_pkg;
       job.cur.seed  = seed_cur;
       job.ref0.kind = kind;
       job.ref0.seed = seed_ref;
+      job.ref1.kind = kind;
+      job.ref1.seed = kind == KME_SYN_GRADIENT ? seed_ref + 5 :
+                      kind == KME_SYN_FLAT ? (seed_ref + 50) % 256 : seed_ref + 101;
     endfunction
 
     // Pictures go at separate 128-byte aligned bases with guard gaps between
@@ -235,19 +248,86 @@ package kme_tb_env_pkg;
       return base;
     endfunction
 
+    // Random co-located entries, most inside the window, some on its edge
+    // and some far outside it
+    function void random_field(kme_tb_job job, int outside_pct = 10);
+      job.field_in.delete();
+      for (int i = 0; i < job.units_x() * job.units_y(); i++) begin
+        bit [63:0] entry;
+        for (int c = 0; c < 4; c++) begin
+          int range = c % 2 ? job.ry : job.rx;
+          int value;
+          case ($urandom_range(99) < outside_pct ? 2 : $urandom_range(5) == 0)
+            0:       value = $urandom_range(2 * range) - range;
+            1:       value = $urandom_range(1) ? range : -range;
+            default: value = $urandom_range(1) ? $urandom_range(32767, range + 1) :
+                                                 -int'($urandom_range(32768, range + 1));
+          endcase
+          entry[16*c+:16] = 16'(value);
+        end
+        job.field_in.push_back(entry);
+      end
+    endfunction
+
+    // Field pitch at the minimum or a few beats past it
+    function void field_layout(kme_tb_job job);
+      if (job.field_pitch == 0)
+        job.field_pitch = BEAT_BYTES * (job.field_beats() + $urandom_range(2));
+    endfunction
+
+    // The co-located input of a job is the output of an earlier one, read
+    // from the buffer that job writes
+    function void chain_field(kme_tb_job job, kme_tb_job previous);
+      job.coloc       = 1;
+      job.frd_base    = previous.fwr_base;
+      job.field_pitch = previous.field_pitch;
+      job.field_in    = previous.field_out;
+      job.field_ready = 1;
+    endfunction
+
     function void prepare(kme_tb_job job);
-      longint unsigned size = longint'(job.pitch) * job.height;
+      longint unsigned size;
+      longint unsigned field_size;
+      bit [63:0]       no_entries[$];
+
+      // A job switched to 10 bits after new_job() gets the pitch it needs
+      if (job.pitch < job.width * job.sample_bytes())
+        job.pitch = 128 * ceil_div(job.width * job.sample_bytes(), 128);
+      size = longint'(job.pitch) * job.height;
+
       job.cur.base  = allocate(size);
       job.ref0.base = allocate(size);
+      if (job.two_ref) begin
+        job.ref1.base = allocate(size);
+        job.ref1_base = job.ref1.base;
+      end
+      if (job.coloc || job.field_wr) field_layout(job);
+      field_size = longint'(job.field_pitch) * job.units_y();
+      if (job.coloc && !job.field_ready) begin
+        if (job.field_in.size() == 0) random_field(job);
+        job.frd_base = allocate(field_size);
+      end
+      if (job.field_wr)
+        job.fwr_base = job.in_place ? job.frd_base : allocate(field_size);
+
       expect_job(job);
       sb.loaded = job;
-      memory.fill(KME_PIC_CUR, job.cur.base, job.pitch, job.width, job.height);
-      memory.fill(KME_PIC_REF0, job.ref0.base, job.pitch, job.width, job.height);
-      memory.add_area(job.cur.base, job.pitch, job.width, job.height, int'(`KME_SRC_CUR));
-      memory.add_area(job.ref0.base, job.pitch, job.width, job.height, int'(`KME_SRC_REF0));
+      memory.fill(KME_PIC_CUR, job.cur.base, job.pitch, job.width, job.height, job.ten_bit,
+                  job.high_bits);
+      memory.fill(KME_PIC_REF0, job.ref0.base, job.pitch, job.width, job.height, job.ten_bit,
+                  job.high_bits);
+      if (job.two_ref)
+        memory.fill(KME_PIC_REF1, job.ref1.base, job.pitch, job.width, job.height, job.ten_bit,
+                    job.high_bits);
+      if (job.field_wr && !job.in_place) memory.fill_field(job.fwr_base, job, no_entries);
+      if (job.coloc && !job.field_ready) memory.fill_field(job.frd_base, job, job.field_in);
       note($sformatf("prepared %s: cur %s at %h, ref %s at %h, %0d records", job.describe(),
                      job.cur.describe(), job.cur.base, job.ref0.describe(), job.ref0.base,
                      job.records.size()));
+      if (job.two_ref || job.coloc || job.field_wr)
+        note($sformatf("prepared %s: ref1 %s at %h, field read %h, write %h, pitch %0d",
+                       job.name, job.two_ref ? job.ref1.describe() : "none", job.ref1_base,
+                       job.frd_base, job.fwr_base, job.field_pitch));
     endfunction
 
     // Every parameter register and the cost table in random order, or only
@@ -269,7 +349,7 @@ package kme_tb_env_pkg;
                  job.frd_base[31:0], 32'(job.frd_base[39:32]),
                  job.fwr_base[31:0], 32'(job.fwr_base[39:32]),
                  job.pitch & 'hFFFF, job.field_pitch & 'hFFFF,
-                 (job.height & 'hFFF) << 16 | (job.width & 'h1FFF), job.mode & 'h7F,
+                 (job.height & 'hFFF) << 16 | (job.width & 'h1FFF), job.mode_value() & 'h7F,
                  (job.ry & 'h3F) << 8 | (job.rx & 'h7F), job.cap & 'h3F,
                  job.early & 'h7FFFFF, job.tag & 'hFFFF, job.limit & 'h3F};
       for (int i = 0; i < 32; i++) begin

@@ -42,6 +42,10 @@ package kme_tb_pkg;
   localparam int IRQ_CFG_ERR  = 1 << `KME_IRQ_CFG_ERR;
   localparam int IRQ_OVERFLOW = 1 << `KME_IRQ_OVERFLOW;
 
+  localparam int UNIT        = 16;
+  localparam int BEAT_BYTES  = 32;
+  localparam int ENTRY_BYTES = 8;
+
   function automatic string status_name(int status);
     case (status)
       ST_DONE:    return "done";
@@ -59,19 +63,29 @@ package kme_tb_pkg;
     return a < 0 ? -a : a;
   endfunction
 
+  function automatic int median3(int a, int b, int c);
+    if ((a <= b && b <= c) || (c <= b && b <= a)) return b;
+    if ((b <= a && a <= c) || (c <= a && a <= b)) return a;
+    return c;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Picture source
   // ---------------------------------------------------------------------------
   class kme_tb_picture;
-    string           path;       // raw file, or empty for a synthetic picture
+    string           stem;       // raw file without its depth suffix, or empty
     int              frame;
     int              kind;
     int              seed;
     longint unsigned base;
 
+    function string path(bit ten_bit);
+      return {stem, ten_bit ? "_10.raw" : "_8.raw"};
+    endfunction
+
     function string describe();
-      if (path != "")
-        return $sformatf("%s frame %0d", path, frame);
+      if (stem != "")
+        return $sformatf("%s frame %0d", stem, frame);
       return $sformatf("synth kind %0d seed %0d", kind, seed);
     endfunction
   endclass
@@ -92,20 +106,41 @@ package kme_tb_pkg;
     int              cost[64];
     kme_tb_picture   cur;
     kme_tb_picture   ref0;
+    kme_tb_picture   ref1;
 
-    // Raw register overrides for submit-check cases
+    // Mode bits, and raw register overrides for submit-check cases
     int              mode        = 32'h1;
+    bit              two_ref     = 0;
+    bit              ten_bit     = 0;
+    bit              spatial     = 0;
+    bit              coloc       = 0;
+    bit              field_wr    = 0;
     int              early       = 0;
     longint unsigned ref1_base   = 0;
     longint unsigned frd_base    = 0;
     longint unsigned fwr_base    = 0;
     int              field_pitch = 0;
 
+    // Memory set-up: random container bits 15:10, a field read in place, a
+    // co-located field left in memory by an earlier job
+    bit              high_bits   = 0;
+    bit              in_place    = 0;
+    bit              field_ready = 0;
+
+    // Co-located input and expected output field, one entry per unit in
+    // raster order: reference 0 x, 0 y, 1 x, 1 y from bit 0 up
+    bit [63:0]       field_in[$];
+    bit [63:0]       field_out[$];
+    bit [255:0]      field_before[longint unsigned];
+
     // Expectation
     bit [127:0]      records[$];
     int              blocks_x[$];
     int              blocks_y[$];
+    int              blocks_ref[$];
     int              allowed     = ALLOW_DONE;
+    bit              keep_stats  = 0;
+    real             exhaustive_mean = -1.0;
 
     // Progress and results
     int              received;
@@ -113,7 +148,11 @@ package kme_tb_pkg;
     int              count;
     int              cap_flags;
     int              edge_flags;
+    int              early_flags;
     int              zero_vectors;
+    longint          cost_sum;
+    int              seen_mv[int];
+    longint          row_end[64];
     longint          submit_cycle;
     longint          start_cycle;
     longint          end_cycle;
@@ -125,15 +164,50 @@ package kme_tb_pkg;
       name = name_in;
       cur  = new();
       ref0 = new();
+      ref1 = new();
+    endfunction
+
+    function int mode_value();
+      return mode | two_ref << `KME_MODE_TWO_REF | ten_bit << `KME_MODE_TEN_BIT |
+             spatial << `KME_MODE_SPATIAL | coloc << `KME_MODE_COLOC |
+             field_wr << `KME_MODE_FIELD_WR;
+    endfunction
+
+    function int refs();
+      return two_ref ? 2 : 1;
+    endfunction
+
+    function int sample_bytes();
+      return ten_bit ? 2 : 1;
+    endfunction
+
+    function int row_bytes();
+      return BEAT_BYTES * ceil_div(width * sample_bytes(), BEAT_BYTES);
     endfunction
 
     function int ctus();
       return ceil_div(width, 64) * ceil_div(height, 64);
     endfunction
 
-    // One fetch of every band row per CTU row, plus the current picture once
+    function int units_x();
+      return ceil_div(width, UNIT);
+    endfunction
+
+    function int units_y();
+      return ceil_div(height, UNIT);
+    endfunction
+
+    function int field_beats();
+      return ceil_div(width, 64);
+    endfunction
+
+    // The ideal reads every reference row of each CTU row's band, from
+    // 64r - RY to 64r + 63 + RY clamped to the picture, once per CTU row
+    // and reference, the current picture once, and each co-located field
+    // beat once. Rows are counted in whole 32-byte beats.
     function longint unsigned ideal_bytes();
-      int rows = 0;
+      longint unsigned rows = 0;
+      longint unsigned total;
       for (int r = 0; r < ceil_div(height, 64); r++) begin
         int top    = 64 * r - ry;
         int bottom = 64 * r + 63 + ry;
@@ -141,42 +215,64 @@ package kme_tb_pkg;
         if (bottom > height - 1) bottom = height - 1;
         rows += bottom - top + 1;
       end
-      return (longint'(rows) + longint'(height)) * longint'(width);
+      total = (rows * refs() + longint'(height)) * longint'(row_bytes());
+      if (coloc) total += longint'(units_y()) * field_beats() * BEAT_BYTES;
+      return total;
     endfunction
 
     function string describe();
-      return $sformatf("%s tag %0d %0dx%0d pitch %0d rx %0d ry %0d cap %0d limit %0d",
-                       name, tag, width, height, pitch, rx, ry, cap, limit);
+      return $sformatf("%s tag %0d %0dx%0d pitch %0d rx %0d ry %0d cap %0d limit %0d mode %02h early %0d",
+                       name, tag, width, height, pitch, rx, ry, cap, limit, mode_value(), early);
     endfunction
   endclass
 
   // ---------------------------------------------------------------------------
   // Model access
   // ---------------------------------------------------------------------------
-  function automatic void load_picture(int slot, kme_tb_picture picture, int width, int height);
+  function automatic void load_picture(int slot, kme_tb_picture picture, int width, int height,
+                                       bit ten_bit);
     int result;
-    if (picture.path != "")
-      result = kme_model_load(slot, picture.path, picture.frame, width, height, 0);
+    if (picture.stem != "")
+      result = kme_model_load(slot, picture.path(ten_bit), picture.frame, width, height, ten_bit);
     else
-      result = kme_model_synth(slot, picture.kind, picture.seed, width, height, 0);
+      result = kme_model_synth(slot, picture.kind, picture.seed, width, height, ten_bit);
     if (result != 0)
-      fail($sformatf("model could not load %s at %0dx%0d", picture.describe(), width, height));
+      fail($sformatf("model could not load %s at %0dx%0d, %0d bits", picture.describe(), width,
+                     height, ten_bit ? 10 : 8));
   endfunction
 
   function automatic void load_job(kme_tb_job job);
-    load_picture(KME_PIC_CUR, job.cur, job.width, job.height);
-    load_picture(KME_PIC_REF0, job.ref0, job.width, job.height);
+    load_picture(KME_PIC_CUR, job.cur, job.width, job.height, job.ten_bit);
+    load_picture(KME_PIC_REF0, job.ref0, job.width, job.height, job.ten_bit);
+    if (job.two_ref) load_picture(KME_PIC_REF1, job.ref1, job.width, job.height, job.ten_bit);
     for (int i = 0; i < 64; i++)
       kme_model_set_cost(i, job.cost[i]);
   endfunction
 
-  // Expected records from the model, and the block list from the walk rule
+  function automatic void load_field(kme_tb_job job);
+    kme_model_clear_field();
+    if (!job.coloc) return;
+    if (job.field_in.size() != job.units_x() * job.units_y())
+      fail($sformatf("%s: %0d co-located entries for %0d units", job.name, job.field_in.size(),
+                     job.units_x() * job.units_y()));
+    for (int v = 0; v < job.units_y(); v++)
+      for (int u = 0; u < job.units_x(); u++) begin
+        bit [63:0] entry = job.field_in[v*job.units_x()+u];
+        kme_model_set_field(u, v, 0, int'($signed(entry[15:0])), int'($signed(entry[31:16])));
+        kme_model_set_field(u, v, 1, int'($signed(entry[47:32])), int'($signed(entry[63:48])));
+      end
+  endfunction
+
+  // Expected records and output field from the model, and the block list
+  // from the walk rule
   function automatic void expect_job(kme_tb_job job);
     int count;
     int w0, w1, w2, w3;
 
     load_job(job);
-    count = kme_model_run(int'(`KME_BLK_16), 0, job.rx, job.ry, job.cap, 0, 0, 0, job.tag);
+    if (job.coloc) load_field(job);
+    count = kme_model_run(int'(`KME_BLK_16), job.two_ref, job.rx, job.ry, job.cap, job.early,
+                          job.spatial, job.coloc, job.tag);
     if (count < 0)
       fail($sformatf("model refused %s", job.describe()));
     job.records.delete();
@@ -184,62 +280,84 @@ package kme_tb_pkg;
       kme_model_record(i, w0, w1, w2, w3);
       job.records.push_back({w3, w2, w1, w0});
     end
+    if (job.keep_stats) job.exhaustive_mean = kme_model_exhaustive_mean_cost();
+
+    job.field_out.delete();
+    if (job.field_wr)
+      for (int v = 0; v < job.units_y(); v++)
+        for (int u = 0; u < job.units_x(); u++) begin
+          bit [63:0] entry;
+          for (int c = 0; c < 4; c++)
+            entry[16*c+:16] = 16'(kme_model_field_out(u, v, c / 2, c % 2));
+          job.field_out.push_back(entry);
+        end
 
     job.blocks_x.delete();
     job.blocks_y.delete();
+    job.blocks_ref.delete();
     for (int cy = 0; cy < ceil_div(job.height, 64); cy++)
       for (int cx = 0; cx < ceil_div(job.width, 64); cx++)
         for (int bi = 0; bi < 4; bi++)
-          for (int bj = 0; bj < 4; bj++) begin
-            int bx = 64 * cx + 16 * bj;
-            int by = 64 * cy + 16 * bi;
-            if (bx < job.width && by < job.height) begin
-              job.blocks_x.push_back(bx);
-              job.blocks_y.push_back(by);
+          for (int bj = 0; bj < 4; bj++)
+            for (int r = 0; r < job.refs(); r++) begin
+              int bx = 64 * cx + 16 * bj;
+              int by = 64 * cy + 16 * bi;
+              if (bx < job.width && by < job.height) begin
+                job.blocks_x.push_back(bx);
+                job.blocks_y.push_back(by);
+                job.blocks_ref.push_back(r);
+              end
             end
-          end
     if (job.blocks_x.size() != count)
       fail($sformatf("model gives %0d records for %s, the walk gives %0d",
                      count, job.describe(), job.blocks_x.size()));
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Memory contents, legal areas, settings and statistics
+  // Memory contents, settings and statistics
   // ---------------------------------------------------------------------------
-  typedef struct {
-    longint unsigned base;
-    longint unsigned pitch;
-    longint unsigned height;
-    longint unsigned row_bytes;
-    int              source;
-  } kme_tb_area;
-
   class kme_tb_memory;
     bit [255:0]      words[longint unsigned];
-    kme_tb_area      areas[$];
+    kme_tb_job       active;
 
-    int              lat_min       = 100;
-    int              lat_max       = 300;
-    int              arready_pct   = 80;
-    int              rvalid_pct    = 85;
-    int              rready_bound  = 2000;
-    int              slverr_burst  = 0;
-    int              slverr_beat   = 0;
-    int              slverr_source = -1;
-    int              read_limit    = 32;
-    bit              error_all     = 0;
+    int              lat_min        = 100;
+    int              lat_max        = 300;
+    int              arready_pct    = 80;
+    int              rvalid_pct     = 85;
+    int              rready_bound   = 2000;
+    int              awready_pct    = 80;
+    int              wready_pct     = 80;
+    int              bvalid_pct     = 85;
+    int              wlat_min       = 2;
+    int              wlat_max       = 60;
+    int              slverr_burst   = 0;
+    int              slverr_beat    = 0;
+    int              slverr_source  = -1;
+    int              wslverr_write  = 0;
+    int              read_limit     = 32;
+    bit              error_all      = 0;
 
-    longint unsigned read_bytes    = 0;
-    longint unsigned bursts        = 0;
+    longint unsigned read_bytes     = 0;
+    longint unsigned bursts         = 0;
+    longint unsigned writes         = 0;
     longint unsigned source_bursts[8];
-    int              in_flight     = 0;
-    int              max_in_flight = 0;
-    int              slverr_count  = 0;
-    bit              slverr_sent   = 0;
-    longint unsigned slverr_addr   = 0;
-    int              slverr_area   = -1;
-    longint          slverr_cycle  = 0;
-    int              error_beats   = 0;
+    int              in_flight      = 0;
+    int              max_in_flight  = 0;
+    int              slverr_count   = 0;
+    bit              slverr_sent    = 0;
+    longint unsigned slverr_addr    = 0;
+    int              slverr_area    = -1;
+    longint          slverr_cycle   = 0;
+    int              error_beats    = 0;
+    int              wslverr_count  = 0;
+    bit              wslverr_sent   = 0;
+    longint unsigned wslverr_addr   = 0;
+    longint          quiet_cycle    = -1;
+    int              writes_open    = 0;
+
+    // Field beats touched by the running job
+    bit              field_reads[longint unsigned];
+    bit              field_writes[longint unsigned];
 
     function new();
       string text;
@@ -247,48 +365,154 @@ package kme_tb_pkg;
       void'($value$plusargs("lat_max=%d", lat_max));
       void'($value$plusargs("arready_pct=%d", arready_pct));
       void'($value$plusargs("rvalid_pct=%d", rvalid_pct));
+      void'($value$plusargs("awready_pct=%d", awready_pct));
+      void'($value$plusargs("wready_pct=%d", wready_pct));
+      void'($value$plusargs("wlat_max=%d", wlat_max));
       void'($value$plusargs("slverr_burst=%d", slverr_burst));
       void'($value$plusargs("slverr_beat=%d", slverr_beat));
       if ($value$plusargs("slverr_source=%s", text))
-        slverr_source = text == "cur" ? int'(`KME_SRC_CUR) : text == "ref" ? int'(`KME_SRC_REF0) : -1;
+        slverr_source = text == "cur" ? int'(`KME_SRC_CUR) :
+                        text == "ref" ? int'(`KME_SRC_REF0) :
+                        text == "ref1" ? int'(`KME_SRC_REF1) :
+                        text == "frd" ? int'(`KME_SRC_FIELD_RD) : -1;
+    endfunction
+
+    function void arm_read_error(int burst, int source, int beat = 0);
+      slverr_burst  = burst;
+      slverr_source = source;
+      slverr_beat   = beat;
+      slverr_count  = 0;
+      slverr_sent   = 0;
+      slverr_cycle  = 0;
+    endfunction
+
+    function void arm_write_error(int write);
+      wslverr_write = write;
+      wslverr_count = 0;
+      wslverr_sent  = 0;
     endfunction
 
     // Bytes past column W-1 in the last beat of a row hold noise, so a design
     // that uses them instead of replicating column W-1 fails the compare.
-    function void fill(int slot, longint unsigned base, int pitch, int width, int height);
+    // With high_bits the unused bits of 10-bit containers hold noise too.
+    function void fill(int slot, longint unsigned base, int pitch, int width, int height,
+                       bit ten_bit, bit high_bits);
+      int per_beat = ten_bit ? 16 : 32;
       for (int y = 0; y < height; y++)
-        for (int c = 0; c < ceil_div(width, 32); c++) begin
+        for (int c = 0; c < ceil_div(width, per_beat); c++) begin
           bit [255:0] word;
-          for (int k = 0; k < 32; k++) begin
-            int x = 32 * c + k;
-            word[8*k+:8] = x < width ? 8'(kme_model_sample(slot, x, y)) : 8'($urandom);
+          for (int k = 0; k < per_beat; k++) begin
+            int x = per_beat * c + k;
+            if (!ten_bit)
+              word[8*k+:8] = x < width ? 8'(kme_model_sample(slot, x, y)) : 8'($urandom);
+            else if (x >= width)
+              word[16*k+:16] = 16'($urandom);
+            else
+              word[16*k+:16] = {high_bits ? 6'($urandom) : 6'd0, 10'(kme_model_sample(slot, x, y))};
           end
           words[((base + longint'(y) * pitch) >> 5) + longint'(c)] = word;
         end
     endfunction
 
-    function void add_area(longint unsigned base, int pitch, int width, int height, int source);
-      kme_tb_area area;
-      area.base      = base;
-      area.pitch     = longint'(pitch);
-      area.height    = longint'(height);
-      area.row_bytes = 32 * ceil_div(width, 32);
-      area.source    = source;
-      areas.push_back(area);
-    endfunction
-
-    // Legal area that holds a beat, or -1
-    function int area_of(longint unsigned address);
-      foreach (areas[i])
-        if (address >= areas[i].base && address < areas[i].base + areas[i].height * areas[i].pitch &&
-            (address - areas[i].base) % areas[i].pitch < areas[i].row_bytes)
-          return i;
-      return -1;
+    // Field rows as the engine sees them: the job's entries where given,
+    // noise in the units past the right edge and everywhere else
+    function void fill_field(longint unsigned base, kme_tb_job job, bit [63:0] entries[$]);
+      for (int v = 0; v < job.units_y(); v++)
+        for (int c = 0; c < job.field_beats(); c++) begin
+          bit [255:0] word;
+          for (int k = 0; k < 4; k++) begin
+            int u = 4 * c + k;
+            word[64*k+:64] = u < job.units_x() && entries.size() != 0 ?
+                             entries[v*job.units_x()+u] : {$urandom, $urandom};
+          end
+          words[((base + longint'(v) * job.field_pitch) >> 5) + longint'(c)] = word;
+        end
     endfunction
 
     function bit [255:0] beat(longint unsigned address);
       longint unsigned key = address >> 5;
       return words.exists(key) ? words[key] : {8{32'hDEAD_BEEF}};
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Legal regions of the running job
+    // -------------------------------------------------------------------------
+    // Everything outside these regions is guard space: the gaps between
+    // buffers, the rows past the bottom, and the pitch padding past each
+    // row's last beat. Any read or write there fails the test.
+    function bit in_rows(longint unsigned address, longint unsigned base, int pitch, int rows,
+                         int row_bytes);
+      longint unsigned offset;
+      if (address < base || pitch <= 0) return 0;
+      offset = address - base;
+      return offset < longint'(rows) * pitch && offset % pitch < row_bytes;
+    endfunction
+
+    function int read_source(longint unsigned address);
+      kme_tb_job job = active;
+      if (job == null) return -1;
+      if (in_rows(address, job.cur.base, job.pitch, job.height, job.row_bytes()))
+        return int'(`KME_SRC_CUR);
+      if (in_rows(address, job.ref0.base, job.pitch, job.height, job.row_bytes()))
+        return int'(`KME_SRC_REF0);
+      if (job.two_ref && in_rows(address, job.ref1_base, job.pitch, job.height, job.row_bytes()))
+        return int'(`KME_SRC_REF1);
+      if (job.coloc && in_rows(address, job.frd_base, job.field_pitch, job.units_y(),
+                               BEAT_BYTES * job.field_beats()))
+        return int'(`KME_SRC_FIELD_RD);
+      return -1;
+    endfunction
+
+    // Strobes of a field beat: every byte of the units inside the picture
+    function bit [31:0] field_strobes(longint unsigned address);
+      int column = int'(((address - active.fwr_base) % active.field_pitch) / BEAT_BYTES);
+      bit [31:0] strobes = 0;
+      for (int k = 0; k < 4; k++)
+        if (4 * column + k < active.units_x()) strobes[8*k+:8] = 8'hFF;
+      return strobes;
+    endfunction
+
+    function void check_write(longint unsigned address, bit [31:0] strobes);
+      longint unsigned key = address >> 5;
+      if (active == null)
+        fail($sformatf("AXI write at %h with no job running", address));
+      if (!active.field_wr)
+        fail($sformatf("%s: AXI write at %h, FIELD_WR is clear", active.name, address));
+      if (!in_rows(address, active.fwr_base, active.field_pitch, active.units_y(),
+                   BEAT_BYTES * active.field_beats()))
+        fail($sformatf("%s: AXI write at %h outside the output field at %h (pitch %0d, %0d rows)",
+                       active.name, address, active.fwr_base, active.field_pitch,
+                       active.units_y()));
+      if (strobes != field_strobes(address))
+        fail($sformatf("%s: field write at %h with WSTRB %h, expected %h", active.name, address,
+                       strobes, field_strobes(address)));
+      if (field_writes.exists(key))
+        fail($sformatf("%s: field beat at %h written twice", active.name, address));
+      if (active.coloc && active.in_place && !field_reads.exists(key))
+        fail($sformatf("%s: field beat at %h written before it was read", active.name, address));
+      field_writes[key] = 1;
+    endfunction
+
+    function void write_beat(longint unsigned address, bit [255:0] data, bit [31:0] strobes);
+      longint unsigned key = address >> 5;
+      bit [255:0] word = beat(address);
+      for (int k = 0; k < 32; k++)
+        if (strobes[k]) word[8*k+:8] = data[8*k+:8];
+      words[key] = word;
+    endfunction
+
+    // The running job changes at a trailer, when its transactions are over
+    function void activate(kme_tb_job job);
+      active = job;
+      field_reads.delete();
+      field_writes.delete();
+      if (job == null || !job.field_wr) return;
+      job.field_before.delete();
+      for (int v = 0; v < job.units_y(); v++)
+        for (int c = 0; c < job.field_beats(); c++) begin
+          longint unsigned address = job.fwr_base + longint'(v) * job.field_pitch + BEAT_BYTES * c;
+          job.field_before[address >> 5] = beat(address);
+        end
     endfunction
   endclass
 
@@ -315,9 +539,13 @@ package kme_tb_pkg;
       job.submit_cycle = cycle;
       job.received     = 0;
       job.status       = -1;
+      job.cost_sum     = 0;
+      job.seen_mv.delete();
+      foreach (job.row_end[i]) job.row_end[i] = -1;
       if (pending.size() == 0) begin
         job.start_cycle = cycle;
         job.bytes_start = memory.read_bytes;
+        memory.activate(job);
       end
       pending.push_back(job);
       memory.read_limit = pending[0].limit;
@@ -326,6 +554,7 @@ package kme_tb_pkg;
     // Reset abandons every accepted job without a trailer
     function void drop_all();
       pending.delete();
+      memory.activate(null);
       memory.read_limit    = 32;
       memory.max_in_flight = 0;
     endfunction
@@ -358,6 +587,7 @@ package kme_tb_pkg;
         if (last)
           fail($sformatf("%s: tlast set on a record", job.name));
         check_record(job, beat);
+        job.row_end[int'(beat[`KME_B_BLOCK_Y]) / 64] = cycle;
         job.received++;
         records++;
         return 0;
@@ -366,10 +596,16 @@ package kme_tb_pkg;
       if (beat[`KME_B_TYPE] != `KME_TYPE_TRAILER || !last)
         fail($sformatf("%s: beat %h is neither a record nor a trailer with tlast", job.name, beat));
       check_trailer(job, beat);
+      if (job.status == ST_DONE && job.field_wr) check_field(job);
+      if (job.status == ST_DONE && job.coloc && memory.field_reads.size() !=
+          job.units_y() * job.field_beats())
+        fail($sformatf("%s: %0d co-located beats read, the field has %0d", job.name,
+                       memory.field_reads.size(), job.units_y() * job.field_beats()));
       job.end_cycle        = cycle;
       job.read_bytes       = memory.read_bytes - job.bytes_start;
       job.max_in_flight    = memory.max_in_flight;
       memory.max_in_flight = memory.in_flight;
+      memory.quiet_cycle   = cycle;
       trailers++;
       last_trailer_cycle = cycle;
       last_tag    = job.tag;
@@ -381,17 +617,44 @@ package kme_tb_pkg;
       if (pending.size() != 0) begin
         pending[0].start_cycle = pending[0].submit_cycle > cycle ? pending[0].submit_cycle : cycle;
         pending[0].bytes_start = memory.read_bytes;
+        memory.activate(pending[0]);
+      end else begin
+        memory.activate(null);
       end
       memory.read_limit = pending.size() != 0 ? pending[0].limit : 32;
       report(job);
       return 1;
     endfunction
 
+    // Predicted vector from the records already received, so that the cost
+    // check does not lean on the model's predictor rules
+    function void predict(kme_tb_job job, int ref_index, int bx, int by, output int pmvx,
+                          output int pmvy);
+      int places[3][2] = '{'{-16, 0}, '{0, -16}, '{16, -16}};
+      int xs[3] = '{0, 0, 0};
+      int ys[3] = '{0, 0, 0};
+
+      pmvx = 0;
+      pmvy = 0;
+      if (!job.spatial) return;
+      foreach (places[k]) begin
+        int nx = bx + places[k][0];
+        int ny = by + places[k][1];
+        int key = ref_index << 24 | (ny / 16) << 12 | nx / 16;
+        if (nx >= 0 && ny >= 0 && nx < job.width && job.seen_mv.exists(key)) begin
+          xs[k] = job.seen_mv[key] >>> 16;
+          ys[k] = int'($signed(16'(job.seen_mv[key])));
+        end
+      end
+      pmvx = median3(xs[0], xs[1], xs[2]);
+      pmvy = median3(ys[0], ys[1], ys[2]);
+    endfunction
+
     // The checks that need no search come first, so a mismatch with the
     // model shows whether the design or the model broke an invariant.
     function void check_record(kme_tb_job job, bit [127:0] beat);
       int index = job.received;
-      int mvx, mvy, sad, cost, bx, by;
+      int ref_index, mvx, mvy, sad, cost, bx, by, pmvx, pmvy;
 
       if (index >= job.records.size())
         fail($sformatf("%s: record %0d past the %0d expected: %h",
@@ -399,30 +662,39 @@ package kme_tb_pkg;
 
       // Fields and block position
       select(job);
+      ref_index = int'(beat[`KME_B_REF]);
       bx   = int'(beat[`KME_B_BLOCK_X]);
       by   = int'(beat[`KME_B_BLOCK_Y]);
       mvx  = int'($signed(beat[`KME_B_MV_X]));
       mvy  = int'($signed(beat[`KME_B_MV_Y]));
       sad  = int'(beat[`KME_B_SAD]);
       cost = int'(beat[`KME_B_COST]);
-      if (beat[`KME_B_REF] != 0 || beat[`KME_B_BLOCK] != `KME_BLK_16 || beat[`KME_B_EARLY] ||
-          beat[`KME_B_TAG] != job.tag[15:0] || beat[15:8] != 0 || beat[95:94] != 0 ||
-          beat[127:119] != 0)
+      if (beat[`KME_B_BLOCK] != `KME_BLK_16 || beat[`KME_B_TAG] != job.tag[15:0] ||
+          beat[15:8] != 0 || beat[95:94] != 0 || beat[127:119] != 0)
         fail($sformatf("%s: record %0d has a wrong fixed field: %h", job.name, index, beat));
-      if (bx != job.blocks_x[index] || by != job.blocks_y[index])
-        fail($sformatf("%s: record %0d is block (%0d,%0d), expected (%0d,%0d)",
-                       job.name, index, bx, by, job.blocks_x[index], job.blocks_y[index]));
+      if (bx != job.blocks_x[index] || by != job.blocks_y[index] ||
+          ref_index != job.blocks_ref[index])
+        fail($sformatf("%s: record %0d is block (%0d,%0d) reference %0d, expected (%0d,%0d) reference %0d",
+                       job.name, index, bx, by, ref_index, job.blocks_x[index],
+                       job.blocks_y[index], job.blocks_ref[index]));
+
+      // Flags
+      if (beat[`KME_B_EARLY] && (!beat[`KME_B_CAP] || job.early == 0 || cost >= job.early))
+        fail($sformatf("%s: record %0d early flag with cap %0d, cost %0d, EARLY %0d", job.name,
+                       index, beat[`KME_B_CAP], cost, job.early));
 
       // Window, SAD and cost at the reported vector
+      predict(job, ref_index, bx, by, pmvx, pmvy);
       if (abs_int(mvx) > job.rx || abs_int(mvy) > job.ry)
         fail($sformatf("%s: record %0d vector (%0d,%0d) outside the window", job.name, index,
                        mvx, mvy));
-      if (sad != kme_model_direct_sad(0, bx, by, 16, mvx, mvy))
+      if (sad != kme_model_direct_sad(ref_index, bx, by, 16, mvx, mvy))
         fail($sformatf("%s: record %0d SAD %0d, direct SAD %0d", job.name, index, sad,
-                       kme_model_direct_sad(0, bx, by, 16, mvx, mvy)));
-      if (cost != kme_model_direct_cost(0, bx, by, 16, mvx, mvy, 0, 0))
-        fail($sformatf("%s: record %0d cost %0d, direct cost %0d", job.name, index, cost,
-                       kme_model_direct_cost(0, bx, by, 16, mvx, mvy, 0, 0)));
+                       kme_model_direct_sad(ref_index, bx, by, 16, mvx, mvy)));
+      if (cost != kme_model_direct_cost(ref_index, bx, by, 16, mvx, mvy, pmvx, pmvy))
+        fail($sformatf("%s: record %0d cost %0d, direct cost %0d with pmv (%0d,%0d)", job.name,
+                       index, cost, kme_model_direct_cost(ref_index, bx, by, 16, mvx, mvy, pmvx,
+                                                          pmvy), pmvx, pmvy));
 
       // A converged search has seen every small-diamond neighbor in the
       // window, so this holds whenever CAP is clear, EDGE or not.
@@ -433,7 +705,7 @@ package kme_tb_pkg;
           int nx = mvx + dx[k];
           int ny = mvy + dy[k];
           if (abs_int(nx) <= job.rx && abs_int(ny) <= job.ry &&
-              kme_model_direct_cost(0, bx, by, 16, nx, ny, 0, 0) < cost)
+              kme_model_direct_cost(ref_index, bx, by, 16, nx, ny, pmvx, pmvy) < cost)
             fail($sformatf("%s: record %0d at (%0d,%0d) cost %0d, neighbor (%0d,%0d) costs less",
                            job.name, index, mvx, mvy, cost, nx, ny));
         end
@@ -441,12 +713,15 @@ package kme_tb_pkg;
 
       // Model sequence
       if (beat !== job.records[index])
-        fail($sformatf("%s: record %0d block (%0d,%0d)\n  expected %h\n  seen     %h",
+        fail($sformatf("%s: record %0d block (%0d,%0d) reference %0d\n  expected %h\n  seen     %h",
                        job.name, index, job.blocks_x[index], job.blocks_y[index],
-                       job.records[index], beat));
+                       job.blocks_ref[index], job.records[index], beat));
 
-      if (beat[`KME_B_CAP])  job.cap_flags++;
-      if (beat[`KME_B_EDGE]) job.edge_flags++;
+      job.seen_mv[ref_index << 24 | (by / 16) << 12 | bx / 16] = mvx << 16 | (mvy & 'hFFFF);
+      job.cost_sum += cost;
+      if (beat[`KME_B_CAP])   job.cap_flags++;
+      if (beat[`KME_B_EDGE])  job.edge_flags++;
+      if (beat[`KME_B_EARLY]) job.early_flags++;
       if (mvx == 0 && mvy == 0) job.zero_vectors++;
     endfunction
 
@@ -467,15 +742,43 @@ package kme_tb_pkg;
         fail($sformatf("%s: done with %0d records of %0d", job.name, count, job.records.size()));
       if (status == ST_FLUSHED && count != 0)
         fail($sformatf("%s: flushed with %0d records", job.name, count));
+      if (status == ST_FLUSHED && (memory.field_reads.size() != 0 || memory.field_writes.size() != 0))
+        fail($sformatf("%s: flushed after field traffic", job.name));
       job.status = status;
       job.count  = count;
     endfunction
 
+    // Every unit inside the picture holds the model's entry, and the bytes
+    // of the units past the right edge are as they were before the job
+    function void check_field(kme_tb_job job);
+      if (memory.field_writes.size() != job.units_y() * job.field_beats())
+        fail($sformatf("%s: %0d field beats written, the field has %0d", job.name,
+                       memory.field_writes.size(), job.units_y() * job.field_beats()));
+      for (int v = 0; v < job.units_y(); v++)
+        for (int c = 0; c < job.field_beats(); c++) begin
+          longint unsigned address = job.fwr_base + longint'(v) * job.field_pitch + BEAT_BYTES * c;
+          bit [255:0]      seen    = memory.beat(address);
+          bit [255:0]      original = job.field_before[address >> 5];
+          for (int k = 0; k < 4; k++) begin
+            int u = 4 * c + k;
+            if (u < job.units_x() && seen[64*k+:64] !== job.field_out[v*job.units_x()+u])
+              fail($sformatf("%s: field unit (%0d,%0d) at %h holds %h, expected %h", job.name, u,
+                             v, address + ENTRY_BYTES * k, seen[64*k+:64],
+                             job.field_out[v*job.units_x()+u]));
+            if (u >= job.units_x() && seen[64*k+:64] !== original[64*k+:64])
+              fail($sformatf("%s: field unit (%0d,%0d) past the right edge changed from %h to %h",
+                             job.name, u, v, original[64*k+:64], seen[64*k+:64]));
+          end
+        end
+      note($sformatf("%s: %0d field beats written and checked at %h", job.name,
+                     memory.field_writes.size(), job.fwr_base));
+    endfunction
+
     function void report(kme_tb_job job);
       longint cycles = job.end_cycle - job.start_cycle;
-      note($sformatf("%s: %s, %0d of %0d records, %0d cap %0d edge %0d zero vectors",
+      note($sformatf("%s: %s, %0d of %0d records, %0d cap %0d edge %0d early %0d zero vectors",
                      job.describe(), status_name(job.status), job.count, job.records.size(),
-                     job.cap_flags, job.edge_flags, job.zero_vectors));
+                     job.cap_flags, job.edge_flags, job.early_flags, job.zero_vectors));
       note($sformatf("%s: %0d cycles, %.1f cycles per CTU, %0d bytes read, %.3f of ideal, %0d reads in flight at most",
                      job.name, cycles, real'(cycles) / real'(job.ctus()), job.read_bytes,
                      real'(job.read_bytes) / real'(job.ideal_bytes()), job.max_in_flight));

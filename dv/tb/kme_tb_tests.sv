@@ -178,8 +178,11 @@ package kme_tb_tests_pkg;
       names = '{"width 56", "width 4104", "width 100", "height 63", "height 2305",
                 "rx 7", "rx 65", "ry 7", "ry 33", "cap 0", "cap 33", "limit 0", "limit 33",
                 "cur base 64", "ref0 base 32", "pitch 192", "pitch below width",
-                "block 8x8", "block 32x32", "block 64x64", "two refs", "ten bit", "spatial",
-                "coloc", "field write", "early"};
+                "block 8x8", "block 32x32", "block 64x64", "ref1 base 64 with two refs",
+                "10-bit pitch below twice the width", "field read base 16",
+                "field read pitch 144", "field read pitch below the units",
+                "field write base 8", "field write pitch below the units",
+                "field read and write pitch below the units"};
       foreach (names[i]) begin
         bad = new_job({"reject ", names[i]}, 64, 64);
         bad.cur.base  = good.cur.base;
@@ -209,12 +212,20 @@ package kme_tb_tests_pkg;
           17: bad.mode   = 0;
           18: bad.mode   = 2;
           19: bad.mode   = 3;
-          20: bad.mode   = 32'h5;
-          21: bad.mode   = 32'h9;
-          22: bad.mode   = 32'h11;
-          23: bad.mode   = 32'h21;
-          24: bad.mode   = 32'h41;
-          default: bad.early = 100;
+          20: begin bad.two_ref = 1; bad.ref1_base = good.ref0.base + 64; end
+          21: begin bad.ten_bit = 1; bad.width = 128; bad.pitch = 128; end
+          22: begin bad.coloc = 1; bad.frd_base += 16; end
+          23: begin bad.coloc = 1; bad.width = 256; bad.pitch = 256; bad.field_pitch = 144; end
+          24: begin bad.coloc = 1; bad.width = 264; bad.pitch = 384; bad.field_pitch = 128; end
+          25: begin bad.field_wr = 1; bad.fwr_base += 8; end
+          26: begin bad.field_wr = 1; bad.width = 512; bad.pitch = 512; bad.field_pitch = 224; end
+          default: begin
+            bad.coloc       = 1;
+            bad.field_wr    = 1;
+            bad.width       = 4096;
+            bad.pitch       = 4096;
+            bad.field_pitch = 480;
+          end
         endcase
         write_job(bad, 0);
         submit(bad, 0);
@@ -636,6 +647,22 @@ package kme_tb_tests_pkg;
       job.cost  = source.cost;
       job.cur   = source.cur;
       job.ref0  = source.ref0;
+      job.ref1  = source.ref1;
+      job.mode        = source.mode;
+      job.two_ref     = source.two_ref;
+      job.ten_bit     = source.ten_bit;
+      job.spatial     = source.spatial;
+      job.coloc       = source.coloc;
+      job.field_wr    = source.field_wr;
+      job.early       = source.early;
+      job.ref1_base   = source.ref1_base;
+      job.frd_base    = source.frd_base;
+      job.fwr_base    = source.fwr_base;
+      job.field_pitch = source.field_pitch;
+      job.high_bits   = source.high_bits;
+      job.in_place    = source.in_place;
+      job.field_ready = source.field_ready;
+      job.field_in    = source.field_in;
       expect_job(job);
       sb.loaded = job;
       return job;
@@ -647,11 +674,13 @@ package kme_tb_tests_pkg;
       int step = clip_height / job.height;
       if (clip_height % job.height != 0)
         fail($sformatf("clip height %0d is not a multiple of %0d", clip_height, job.height));
-      use_file(job, name, 0, 0);
-      job.cur.path   = $sformatf("%s/%s_%0dx%0d_8.raw", input_dir, name, job.width, clip_height);
-      job.cur.frame  = frame_cur * step;
-      job.ref0.path  = job.cur.path;
-      job.ref0.frame = frame_ref * step;
+      use_file(job, name, frame_cur, frame_ref);
+      job.cur.stem   = $sformatf("%s/%s_%0dx%0d", input_dir, name, job.width, clip_height);
+      job.ref0.stem  = job.cur.stem;
+      job.ref1.stem  = job.cur.stem;
+      job.cur.frame  *= step;
+      job.ref0.frame *= step;
+      job.ref1.frame *= step;
     endfunction
 
     function void shape_costs(kme_tb_job job, int shape);
@@ -1134,12 +1163,11 @@ package kme_tb_tests_pkg;
         tick(delays[i]);
         abort(0);
 
-        // A job submitted after the abort runs, unless the abort was held
-        // behind a done trailer, then it flushes the job. A second abort
-        // may hit it in any state.
+        // A job submitted after the abort runs, held abort or not. A second
+        // abort may hit it in any state.
         if (pattern >= 2) begin
           after = clone_job(clean_base, $sformatf("abort_sweep_after_%0d", delays[i]));
-          after.allowed = ALLOW_DONE | ALLOW_FLUSHED | (pattern == 3 ? ALLOW_ABORTED : 0);
+          after.allowed = ALLOW_DONE | (pattern == 3 ? ALLOW_FLUSHED | ALLOW_ABORTED : 0);
           write_job(after, 0, 1);
           submit(after);
           if (pattern == 3) abort(0);
@@ -1149,7 +1177,7 @@ package kme_tb_tests_pkg;
         if (queued != null && job.status == ST_ABORTED && queued.status != ST_FLUSHED)
           fail($sformatf("abort after %0d cycles: the queued job ended %s", delays[i],
                          status_name(queued.status)));
-        if (after != null && pattern == 2 && job.status == ST_ABORTED && after.status != ST_DONE)
+        if (after != null && pattern == 2 && after.status != ST_DONE)
           fail($sformatf("abort after %0d cycles: the job submitted after the abort ended %s",
                          delays[i], status_name(after.status)));
         note($sformatf("abort after %0d cycles: %s with %0d of %0d records%s%s", delays[i],
@@ -1540,14 +1568,14 @@ package kme_tb_tests_pkg;
     // Aborts held behind a done trailer, an abort drain and an error drain
     // -------------------------------------------------------------------------
     // A held abort acts once the pending trailers are sent, as an abort with
-    // no job running, so it also flushes the jobs submitted while it waited.
+    // no job running. It flushes only the jobs queued when it was accepted,
+    // so a job submitted while it waits runs.
     task test_abort_held();
       kme_tb_job small_base;
       kme_tb_job large_base;
       kme_tb_job first;
       kme_tb_job queued;
       kme_tb_job later;
-      kme_tb_job last;
       kme_tb_job clean;
       int        value;
       int        ready_pct = sink.ready_pct;
@@ -1559,12 +1587,11 @@ package kme_tb_tests_pkg;
       prepare(small_base);
       prepare(large_base);
 
-      // Behind a done trailer
+      // Behind a done trailer, with the stream stalled
       first  = clone_job(small_base, "abort_held_done");
       queued = clone_job(small_base, "abort_held_done_queued");
       later  = clone_job(small_base, "abort_held_done_later");
       queued.allowed = ALLOW_FLUSHED;
-      later.allowed  = ALLOW_FLUSHED;
       sink.ready_pct = 100;
       write_job(first, 0, 1);
       submit(first);
@@ -1590,15 +1617,16 @@ package kme_tb_tests_pkg;
       check_end("abort behind a done trailer", IRQ_ABORTED);
       sink.ready_pct = ready_pct;
       if (first.status != ST_DONE) fail("abort behind a done trailer: the job was not done");
+      if (later.status != ST_DONE)
+        fail($sformatf("abort behind a done trailer: the later job ended %s",
+                       status_name(later.status)));
 
-      // During an abort drain
-      first = clone_job(large_base, "abort_held_drain");
+      // During an abort drain, with the stream stalled
+      first  = clone_job(large_base, "abort_held_drain");
       queued = clone_job(small_base, "abort_held_drain_queued");
       later  = clone_job(small_base, "abort_held_drain_later");
-      last   = clone_job(small_base, "abort_held_drain_last");
       first.allowed  = ALLOW_ABORTED;
       queued.allowed = ALLOW_FLUSHED;
-      later.allowed  = ALLOW_FLUSHED;
       write_job(first, 0, 1);
       submit(first);
       wait_records(first, 5);
@@ -1615,19 +1643,17 @@ package kme_tb_tests_pkg;
         fail($sformatf("abort during an abort drain: STATUS %h", value));
       sink.pause = 0;
       check_end("abort during an abort drain", IRQ_ABORTED);
-      run_checked(last, "job after the held abort");
+      if (later.status != ST_DONE)
+        fail($sformatf("abort during an abort drain: the later job ended %s",
+                       status_name(later.status)));
 
-      // During an error drain
+      // During an error drain, then a submit
       first  = clone_job(large_base, "abort_held_error");
       queued = clone_job(small_base, "abort_held_error_queued");
+      later  = clone_job(small_base, "abort_held_error_later");
       first.allowed  = ALLOW_ERROR;
       queued.allowed = ALLOW_FLUSHED;
-      memory.slverr_burst  = 20;
-      memory.slverr_source = -1;
-      memory.slverr_beat   = 0;
-      memory.slverr_count  = 0;
-      memory.slverr_sent   = 0;
-      memory.slverr_cycle  = 0;
+      memory.arm_read_error(20, -1);
       sink.pause = 1;
       write_job(first, 0, 1);
       submit(first);
@@ -1637,9 +1663,11 @@ package kme_tb_tests_pkg;
       write_job(queued, 0, 1);
       submit(queued);
       abort(0);
+      write_job(later, 0, 1);
+      submit(later);
       tick(2000);
       reg_read(`KME_REG_STATUS, value);
-      if (!value[`KME_STS_BUSY] || !value[`KME_STS_DRAINING] || value[`KME_STS_QUEUE] != 1)
+      if (!value[`KME_STS_BUSY] || !value[`KME_STS_DRAINING] || value[`KME_STS_QUEUE] != 2)
         fail($sformatf("abort during an error drain: STATUS %h", value));
       sink.pause = 0;
       check_end("abort during an error drain", IRQ_ABORTED);
@@ -1647,9 +1675,547 @@ package kme_tb_tests_pkg;
       reg_expect(`KME_REG_ERR_ADDR_LO, memory.slverr_addr[31:0], "error drain: ERR_ADDR_LO");
       reg_expect(`KME_REG_ERR_INFO, (first.tag & 'hFFFF) << 16 | 2 << 4 | memory.slverr_area,
                  "error drain: ERR_INFO");
+      if (later.status != ST_DONE)
+        fail($sformatf("abort during an error drain: the later job ended %s",
+                       status_name(later.status)));
+
+      // An error with the stream stalled, then a submit and no abort
+      first  = clone_job(large_base, "abort_held_error_alone");
+      queued = clone_job(small_base, "abort_held_error_alone_queued");
+      later  = clone_job(small_base, "abort_held_error_alone_later");
+      first.allowed  = ALLOW_ERROR;
+      queued.allowed = ALLOW_FLUSHED;
+      memory.arm_read_error(40, -1);
+      sink.pause = 1;
+      write_job(first, 0, 1);
+      submit(first);
+      write_job(queued, 0, 1);
+      submit(queued);
+      for (int k = 0; k < 100000 && memory.slverr_cycle == 0; k++) tick();
+      if (memory.slverr_cycle == 0) fail("submit after an error: the error beat never came");
+      tick(20);
+      write_job(later, 0, 1);
+      submit(later);
+      tick(1000);
+      sink.pause = 0;
+      check_end("submit after an error");
+      memory.slverr_burst = 0;
+      if (later.status != ST_DONE)
+        fail($sformatf("submit after an error: the later job ended %s", status_name(later.status)));
 
       clean = clone_job(large_base, "abort_held_clean");
       run_checked(clean, "clean job after the held aborts");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Helpers of the predictor and field scenarios
+    // -------------------------------------------------------------------------
+    task run_queued(kme_tb_job jobs[$], string what);
+      foreach (jobs[i]) begin
+        while (sb.pending.size() >= 3) tick();
+        write_job(jobs[i], i % 4 == 0, 1);
+        submit(jobs[i]);
+      end
+      check_end(what);
+    endtask
+
+    function void use_features(kme_tb_job job, bit two_ref_in, bit spatial, bit coloc,
+                               bit field_wr);
+      job.two_ref  = two_ref_in;
+      job.spatial  = spatial;
+      job.coloc    = coloc;
+      job.field_wr = field_wr;
+    endfunction
+
+    // Co-located entries just outside, on and far outside the window edge
+    function void edge_field(kme_tb_job job);
+      int xs[8];
+      int ys[8];
+      xs = '{job.rx + 1, 0, -job.rx - 1, job.rx, -32768, 32767, 1, -job.rx};
+      ys = '{0, job.ry + 1, -job.ry - 1, job.ry, 32767, -32768, -1, job.ry + 1};
+      job.field_in.delete();
+      for (int i = 0; i < job.units_x() * job.units_y(); i++) begin
+        int a = (i * 5 + 3) % 8;
+        int b = (i * 3 + 1) % 8;
+        job.field_in.push_back({16'(ys[b]), 16'(xs[b]), 16'(ys[a]), 16'(xs[a])});
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Two references with spatial and co-located predictors
+    // -------------------------------------------------------------------------
+    // The first job reads random co-located vectors and writes its field.
+    // At CIF a second job reads that field and writes its own over it.
+    task test_pred(int width, int height);
+      kme_tb_job jobs[$];
+      kme_tb_job first;
+      kme_tb_job second;
+      string     depth = ten_bit ? "10" : "8";
+
+      first = new_job($sformatf("pred_%s_%0dx%0d_%s", generator, width, height, depth), width,
+                      height);
+      use_file(first, generator, 1, 0);
+      use_features(first, 1, 1, 1, 1);
+      random_costs(first, 4);
+      prepare(first);
+      jobs.push_back(first);
+      if (width <= 352) begin
+        second = new_job({first.name, "_chained_in_place"}, width, height);
+        use_file(second, generator, 2, 1);
+        use_features(second, 1, 1, 1, 1);
+        chain_field(second, first);
+        second.in_place = 1;
+        second.pitch += 128;
+        prepare(second);
+        jobs.push_back(second);
+      end
+      run_queued(jobs, "two references with predictors");
+      foreach (jobs[i])
+        if (jobs[i].cap_flags == jobs[i].count || jobs[i].zero_vectors == jobs[i].count)
+          fail($sformatf("%s: %0d cap flags and %0d zero vectors in %0d records", jobs[i].name,
+                         jobs[i].cap_flags, jobs[i].zero_vectors, jobs[i].count));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Predictor switches in every combination
+    // -------------------------------------------------------------------------
+    // A job without COLOC has its field base left misaligned, and any field
+    // read fails the test. The same for FIELD_WR and writes.
+    task test_coloc();
+      kme_tb_job jobs[$];
+
+      for (int combo = 0; combo < 8; combo++) begin
+        kme_tb_job job = new_job($sformatf("coloc_%0d%0d%0d", combo[2], combo[1], combo[0]),
+                                 combo % 2 ? 200 : 136, combo % 2 ? 136 : 72);
+        if (combo < 4) use_synth(job, KME_SYN_NOISE, 2000 + combo, 2010 + combo);
+        else use_synth(job, KME_SYN_GRADIENT, combo, 9 * combo - 50);
+        use_features(job, combo[2], combo[1], combo[0], combo != 2 && combo != 5);
+        if (!job.coloc) job.frd_base = 'h33;
+        if (!job.field_wr) job.fwr_base = 'h5;
+        if (!job.coloc && !job.field_wr) job.field_pitch = 7;
+        job.rx  = 12 + 7 * combo;
+        job.ry  = 8 + 3 * combo;
+        job.cap = 4 + 4 * combo;
+        random_costs(job, 2 + combo);
+        prepare(job);
+        jobs.push_back(job);
+      end
+      run_queued(jobs, "predictor switches");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Co-located predictors outside the window
+    // -------------------------------------------------------------------------
+    task test_pred_outside();
+      kme_tb_job jobs[$];
+      int        ranges[3][2] = '{'{8, 8}, '{13, 9}, '{64, 32}};
+
+      foreach (ranges[i]) begin
+        kme_tb_job job = new_job($sformatf("pred_outside_rx%0d_ry%0d", ranges[i][0],
+                                           ranges[i][1]), 200, 136);
+        if (i == 1) use_synth(job, KME_SYN_GRADIENT, 3, 9);
+        else use_shifted_noise(job, 2100 + i, 2, -1);
+        use_features(job, i != 0, i != 2, 1, 1);
+        job.rx = ranges[i][0];
+        job.ry = ranges[i][1];
+        edge_field(job);
+        prepare(job);
+        if (count_edge(job) == 0)
+          fail($sformatf("%s: the model sets no edge flag", job.name));
+        jobs.push_back(job);
+      end
+      run_queued(jobs, "predictors outside the window");
+    endtask
+
+    function int count_edge(kme_tb_job job);
+      int count = 0;
+      foreach (job.records[i])
+        if (job.records[i][`KME_B_EDGE]) count++;
+      return count;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Flat pictures with every predictor on, where every cost ties
+    // -------------------------------------------------------------------------
+    task test_flat_pred();
+      kme_tb_job jobs[3];
+
+      foreach (jobs[i]) begin
+        jobs[i] = new_job($sformatf("flat_pred_%0d", i), 200 - 64 * i, 136);
+        use_synth(jobs[i], KME_SYN_FLAT, 60 + 70 * i, 60 + 70 * i + 13 * i);
+        use_features(jobs[i], 1, 1, 1, 1);
+        jobs[i].ten_bit   = i == 1;
+        jobs[i].high_bits = i == 1;
+        foreach (jobs[i].cost[k]) jobs[i].cost[k] = i == 0 ? 0 : i == 1 ? 7 : k;
+        random_field(jobs[i], 0);
+        prepare(jobs[i]);
+      end
+      run_queued(jobs, "flat pictures with predictors");
+      foreach (jobs[i])
+        if (jobs[i].zero_vectors != jobs[i].count || jobs[i].cap_flags != 0)
+          fail($sformatf("%s: %0d of %0d vectors zero, %0d cap flags", jobs[i].name,
+                         jobs[i].zero_vectors, jobs[i].count, jobs[i].cap_flags));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Widest SADs: every sample 1023 against 0, with noise in bits 15:10
+    // -------------------------------------------------------------------------
+    task test_sad_max();
+      kme_tb_job jobs[2];
+
+      foreach (jobs[i]) begin
+        jobs[i] = new_job($sformatf("sad_max_%0d", i), i ? 72 : 136, i ? 136 : 72);
+        use_synth(jobs[i], KME_SYN_FLAT, i ? 0 : 1023, i ? 1023 : 0);
+        jobs[i].ref1.seed = jobs[i].ref0.seed;
+        use_features(jobs[i], 1, 1, 1, 1);
+        jobs[i].ten_bit   = 1;
+        jobs[i].high_bits = 1;
+        jobs[i].pitch     = 128 * ceil_div(2 * jobs[i].width, 128);
+        foreach (jobs[i].cost[k]) jobs[i].cost[k] = 'hFFFF;
+        random_field(jobs[i], 20);
+        prepare(jobs[i]);
+      end
+      run_queued(jobs, "widest SADs");
+      foreach (jobs[i])
+        foreach (jobs[i].records[r]) begin
+          int bx   = int'(jobs[i].records[r][`KME_B_BLOCK_X]);
+          int by   = int'(jobs[i].records[r][`KME_B_BLOCK_Y]);
+          int full = 1023 * (jobs[i].width - bx < 16 ? jobs[i].width - bx : 16) *
+                     (jobs[i].height - by < 16 ? jobs[i].height - by : 16);
+          if (int'(jobs[i].records[r][`KME_B_SAD]) != full)
+            fail($sformatf("%s: record %0d SAD %0d, expected %0d", jobs[i].name, r,
+                           jobs[i].records[r][`KME_B_SAD], full));
+        end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // SLVERR on a field read and on a field write
+    // -------------------------------------------------------------------------
+    task test_slverr_field();
+      kme_tb_job base;
+      kme_tb_job failing;
+      kme_tb_job queued;
+      kme_tb_job clean;
+      int        places[4] = '{1, 5, 0, -1};
+
+      base = new_job("slverr_field", 200, 136);
+      use_synth(base, KME_SYN_NOISE, 2201, 2202);
+      use_features(base, 1, 1, 1, 1);
+      prepare(base);
+      run_checked(base, "clean run before the field errors");
+
+      // Field reads: the first, the fifth with a queued job
+      for (int i = 0; i < 2; i++) begin
+        failing = clone_job(base, $sformatf("slverr_field_read_%0d", places[i]));
+        failing.allowed = ALLOW_ERROR;
+        queued = null;
+        memory.arm_read_error(places[i], int'(`KME_SRC_FIELD_RD));
+        write_job(failing, 0, 1);
+        submit(failing);
+        if (i == 1) begin
+          queued = clone_job(base, "slverr_field_read_queued");
+          queued.allowed = ALLOW_FLUSHED;
+          write_job(queued, 0, 1);
+          submit(queued);
+        end
+        wait_jobs();
+        if (!memory.slverr_sent) fail("SLVERR on a field read: no field read reached the burst");
+        memory.slverr_burst = 0;
+        check_end($sformatf("SLVERR on field read %0d", places[i]));
+        reg_expect(`KME_REG_ERR_ADDR_LO, memory.slverr_addr[31:0], "field read: ERR_ADDR_LO");
+        reg_expect(`KME_REG_ERR_ADDR_HI, 32'(memory.slverr_addr[39:32]), "field read: ERR_ADDR_HI");
+        reg_expect(`KME_REG_ERR_INFO, (failing.tag & 'hFFFF) << 16 | 2 << 4 | `KME_SRC_FIELD_RD,
+                   "field read: ERR_INFO");
+      end
+
+      // Field writes: the first, the fifth and the last
+      for (int i = 0; i < 3; i++) begin
+        int write = i == 2 ? base.units_y() * base.field_beats() : i == 0 ? 1 : 5;
+        failing = clone_job(base, $sformatf("slverr_field_write_%0d", write));
+        failing.allowed = ALLOW_ERROR;
+        memory.arm_write_error(write);
+        write_job(failing, 0, 1);
+        submit(failing);
+        wait_jobs();
+        if (!memory.wslverr_sent) fail("SLVERR on a field write: the job wrote too little");
+        memory.wslverr_write = 0;
+        check_end($sformatf("SLVERR on field write %0d", write));
+        reg_expect(`KME_REG_ERR_ADDR_LO, memory.wslverr_addr[31:0], "field write: ERR_ADDR_LO");
+        reg_expect(`KME_REG_ERR_ADDR_HI, 32'(memory.wslverr_addr[39:32]),
+                   "field write: ERR_ADDR_HI");
+        reg_expect(`KME_REG_ERR_INFO, (failing.tag & 'hFFFF) << 16 | 2 << 4 | `KME_SRC_FIELD_WR,
+                   "field write: ERR_INFO");
+        note($sformatf("SLVERR on field write %0d at %h: %0d of %0d records sent", write,
+                       memory.wslverr_addr, failing.count, failing.records.size()));
+      end
+
+      clean = clone_job(base, "slverr_field_clean");
+      run_checked(clean, "clean job after the field errors");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Field read and written in place, partial CTUs
+    // -------------------------------------------------------------------------
+    task test_field_inplace();
+      kme_tb_job jobs[$];
+      kme_tb_job job;
+      kme_tb_job previous;
+      int        sizes[3][2] = '{'{200, 136}, '{1928, 128}, '{72, 200}};
+
+      foreach (sizes[i]) begin
+        previous = null;
+        for (int k = 0; k < 3; k++) begin
+          job = new_job($sformatf("inplace_%0dx%0d_%0d", sizes[i][0], sizes[i][1], k),
+                        sizes[i][0], sizes[i][1]);
+          if (i == 1) use_file(job, "testsrc2", (k + 1) % 3, k % 3);
+          else use_synth(job, KME_SYN_NOISE, 2300 + 10 * i + k, 2301 + 10 * i + k);
+          use_features(job, k != 1, 1, 1, 1);
+          job.in_place = 1;
+          if (i == 2) job.field_pitch = BEAT_BYTES * job.field_beats();
+          if (previous != null) chain_field(job, previous);
+          prepare(job);
+          jobs.push_back(job);
+          previous = job;
+        end
+      end
+      run_queued(jobs, "field in place");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Early exit that never, sometimes and always stops
+    // -------------------------------------------------------------------------
+    task test_early();
+      kme_tb_job jobs[3];
+      int        costs[$];
+
+      foreach (jobs[i]) begin
+        jobs[i] = new_job($sformatf("early_%s", i == 0 ? "never" : i == 1 ? "sometimes" :
+                                    "always"), 352, 288);
+        use_file(jobs[i], generator, 1, 0);
+        use_features(jobs[i], 1, 1, i != 1, 0);
+        random_costs(jobs[i], 3);
+        prepare(jobs[i]);
+      end
+      foreach (jobs[1].records[r]) costs.push_back(int'(jobs[1].records[r][`KME_B_COST]));
+      costs.sort();
+      jobs[0].early = 1;
+      jobs[1].early = costs[costs.size() / 2];
+      jobs[2].early = 'h7F_FFFF;
+      foreach (jobs[i]) begin
+        expect_job(jobs[i]);
+        sb.loaded = jobs[i];
+      end
+      run_queued(jobs, "early exit");
+      if (jobs[0].early_flags != 0)
+        fail($sformatf("early_never: %0d early flags", jobs[0].early_flags));
+      if (jobs[1].early_flags == 0 || jobs[1].early_flags == jobs[1].count)
+        fail($sformatf("early_sometimes: %0d early flags in %0d records", jobs[1].early_flags,
+                       jobs[1].count));
+      if (jobs[2].early_flags != jobs[2].count || jobs[2].cap_flags != jobs[2].count)
+        fail($sformatf("early_always: %0d early and %0d cap flags in %0d records",
+                       jobs[2].early_flags, jobs[2].cap_flags, jobs[2].count));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Mode bits and bases that the submit check accepts
+    // -------------------------------------------------------------------------
+    // The base of a field that the mode does not use is never checked, a
+    // 10-bit pitch of exactly twice the width and the smallest field pitch
+    // pass, and so does a non-zero EARLY.
+    task test_accept_modes();
+      kme_tb_job jobs[$];
+
+      for (int i = 0; i < 5; i++) begin
+        kme_tb_job job = new_job($sformatf("accept_mode_%0d", i), i == 2 ? 256 : 72, 64 + 8 * i);
+        use_synth(job, KME_SYN_NOISE, 2400 + i, 2410 + i);
+        case (i)
+          0: begin use_features(job, 0, 0, 0, 1); job.frd_base = 'h21; end
+          1: begin use_features(job, 0, 1, 1, 0); job.fwr_base = 'h45; end
+          2: begin
+            use_features(job, 1, 0, 1, 1);
+            job.ten_bit     = 1;
+            job.pitch       = 512;
+            job.field_pitch = BEAT_BYTES * job.field_beats();
+          end
+          3: begin
+            use_features(job, 1, 1, 0, 0);
+            job.early       = 'h40;
+            job.frd_base    = 'h1;
+            job.fwr_base    = 'h2;
+            job.field_pitch = 1;
+          end
+          default: begin
+            use_features(job, 0, 0, 0, 0);
+            job.ten_bit   = 1;
+            job.high_bits = 1;
+            job.pitch     = 256;
+            job.ref1_base = 'h11;
+          end
+        endcase
+        prepare(job);
+        jobs.push_back(job);
+      end
+      run_queued(jobs, "accepted modes");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Random jobs over every parameter
+    // -------------------------------------------------------------------------
+    task test_random_full();
+      int        jobs  = 10;
+      kme_tb_job previous = null;
+
+      void'($value$plusargs("jobs=%d", jobs));
+      for (int i = 0; i < jobs; i++) begin
+        kme_tb_job job;
+        bit        clip = $urandom_range(5) == 0;
+        int        width  = clip ? 352 : 64 + 8 * $urandom_range(48);
+        int        height = clip ? 288 : 64 + $urandom_range(150);
+
+        job = new_job($sformatf("random_full_%0d", i), width, height);
+        if (clip) begin
+          string names[3] = '{"testsrc2", "mandelbrot", "noise"};
+          int    frame    = $urandom_range(2);
+          use_file(job, names[$urandom_range(2)], frame, (frame + 1 + $urandom_range(1)) % 3);
+        end else begin
+          case ($urandom_range(3))
+            0: use_synth(job, KME_SYN_NOISE, $urandom_range(1000), $urandom_range(1000));
+            1: use_synth(job, KME_SYN_GRADIENT, $urandom_range(100), $urandom_range(100));
+            2: use_shifted_noise(job, $urandom_range(1000), $urandom_range(16) - 8,
+                                 $urandom_range(8) - 4);
+            default: use_synth(job, KME_SYN_FLAT, $urandom_range(255), $urandom_range(255));
+          endcase
+        end
+        use_features(job, $urandom_range(1), $urandom_range(1), $urandom_range(1),
+                     $urandom_range(1));
+        job.ten_bit   = $urandom_range(1);
+        job.high_bits = job.ten_bit && $urandom_range(1);
+        job.rx    = $urandom_range(64, 8);
+        job.ry    = $urandom_range(32, 8);
+        job.cap   = $urandom_range(32, 1);
+        job.limit = $urandom_range(32, 4);
+        job.pitch = 128 * ceil_div(job.width * job.sample_bytes(), 128) + 128 * $urandom_range(2);
+        case ($urandom_range(3))
+          0: foreach (job.cost[k]) job.cost[k] = 0;
+          1: foreach (job.cost[k]) job.cost[k] = $urandom_range('hFFFF);
+          default: random_costs(job, $urandom_range(40));
+        endcase
+        if (job.coloc) begin
+          if (previous != null && previous.field_wr && previous.width == width &&
+              previous.height == height)
+            chain_field(job, previous);
+          else
+            random_field(job, $urandom_range(30));
+        end
+        job.in_place = job.coloc && job.field_wr && $urandom_range(1);
+        prepare(job);
+        if ($urandom_range(2) == 0) begin
+          int costs[$];
+          foreach (job.records[r]) costs.push_back(int'(job.records[r][`KME_B_COST]));
+          costs.sort();
+          job.early = costs[$urandom_range(costs.size() - 1)] + 1;
+          expect_job(job);
+          sb.loaded = job;
+        end
+        while (sb.pending.size() >= 3) tick();
+        sink.ready_pct = $urandom_range(100, 5);
+        write_job(job, $urandom_range(3) == 0, 1);
+        submit(job);
+        previous = job;
+      end
+      check_end("random jobs over every parameter");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Throughput and read traffic at 3840x256
+    // -------------------------------------------------------------------------
+    // CTU rows 1 and 2 are timed from the last record of row 0 to the last
+    // record of row 2, so the fill of row 0 and the tail of row 3 are left
+    // out. Reads are counted over the whole job against ideal_bytes().
+    task test_throughput();
+      kme_tb_job job;
+      real       per_ctu;
+      real       traffic;
+      string     depth = ten_bit ? "10" : "8";
+
+      memory.lat_min     = 100;
+      memory.lat_max     = 300;
+      memory.arready_pct = 100;
+      memory.rvalid_pct  = 100;
+      memory.awready_pct = 100;
+      memory.wready_pct  = 100;
+      memory.bvalid_pct  = 100;
+      sink.ready_pct     = 100;
+
+      job = new_job($sformatf("throughput_%s_%s", generator, depth), 3840, 256);
+      use_file(job, generator, 1, 0);
+      use_features(job, 1, 1, 1, 1);
+      job.rx  = 64;
+      job.ry  = 32;
+      job.cap = 16;
+      random_costs(job, 4);
+      random_field(job, 0);
+      prepare(job);
+      run_job(job);
+      check_end("throughput");
+
+      per_ctu = real'(job.row_end[2] - job.row_end[0]) / real'(2 * ceil_div(job.width, 64));
+      traffic = real'(job.read_bytes) / real'(job.ideal_bytes());
+      $display("[tb] throughput %s %s-bit: %.1f cycles per CTU over CTU rows 1 and 2 (target 2720)",
+               generator, depth, per_ctu);
+      $display("[tb] traffic %s %s-bit: %0d bytes read, ideal %0d, %.3f of ideal (target 1.15)",
+               generator, depth, job.read_bytes, job.ideal_bytes(), traffic);
+      if (per_ctu > 2720.0)
+        fail($sformatf("throughput: %.1f cycles per CTU, above 2720", per_ctu));
+      if (traffic > 1.15)
+        fail($sformatf("traffic: %.3f of ideal, above 1.15", traffic));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Search quality on panning and zoom sequences
+    // -------------------------------------------------------------------------
+    // Each frame is searched against the one before, and the co-located
+    // field is the previous job's output. The figure is the engine's total
+    // best cost over the exhaustive search's.
+    task test_quality();
+      string     clip     = "pan";
+      int        frames   = 6;
+      kme_tb_job jobs[$];
+      kme_tb_job previous = null;
+      real       engine   = 0.0;
+      real       best     = 0.0;
+      real       figure;
+
+      void'($value$plusargs("seq=%s", clip));
+      for (int f = 1; f < frames; f++) begin
+        kme_tb_job job = new_job($sformatf("quality_%s_%0d", clip, f), 352, 288);
+        use_file(job, clip, f, f - 1);
+        job.two_ref = 0;
+        use_features(job, 0, 1, previous != null, 1);
+        if (previous != null) chain_field(job, previous);
+        job.rx  = 32;
+        job.ry  = 16;
+        job.cap = 16;
+        job.keep_stats = 1;
+        random_costs(job, 3);
+        prepare(job);
+        if (job.exhaustive_mean < 0.0)
+          fail($sformatf("%s: no exhaustive cost from the model", job.name));
+        jobs.push_back(job);
+        previous = job;
+      end
+      run_queued(jobs, {"quality on ", clip});
+      foreach (jobs[i]) begin
+        engine += real'(jobs[i].cost_sum);
+        best   += jobs[i].exhaustive_mean * real'(jobs[i].count);
+        note($sformatf("%s: mean best cost %.1f, exhaustive %.1f", jobs[i].name,
+                       real'(jobs[i].cost_sum) / real'(jobs[i].count), jobs[i].exhaustive_mean));
+      end
+      figure = engine / best;
+      $display("[tb] quality %s: mean best cost %.3f of exhaustive search (target 1.05)",
+               clip, figure);
+      if (figure > 1.05)
+        fail($sformatf("quality %s: %.3f of exhaustive search, above 1.05", clip, figure));
     endtask
 
     // -------------------------------------------------------------------------
@@ -1694,12 +2260,27 @@ package kme_tb_tests_pkg;
         "queue_edge":   test_queue_edge();
         "abort_submit": test_abort_submit();
         "abort_held":   test_abort_held();
+        "pred_cif":     test_pred(352, 288);
+        "pred_hd":      test_pred(1280, 720);
+        "coloc":        test_coloc();
+        "pred_outside": test_pred_outside();
+        "flat_pred":    test_flat_pred();
+        "sad_max":      test_sad_max();
+        "slverr_field": test_slverr_field();
+        "field_inplace": test_field_inplace();
+        "early":        test_early();
+        "accept_modes": test_accept_modes();
+        "random_full":  test_random_full();
+        "throughput":   test_throughput();
+        "quality":      test_quality();
         default:        fail($sformatf("unknown test '%s'", test_name));
       endcase
 
       tick(20);
       if (!sb.idle()) fail("jobs still pending at the end");
       if (memory.in_flight != 0) fail($sformatf("%0d reads in flight at the end", memory.in_flight));
+      if (memory.writes_open != 0)
+        fail($sformatf("%0d writes open at the end", memory.writes_open));
       if (sink.tvalid !== 0) fail("a stream beat is offered at the end");
       if (sink.accepted != longint'(sb.records) + longint'(sb.trailers))
         fail($sformatf("%0d stream beats accepted, %0d reached the scoreboard", sink.accepted,

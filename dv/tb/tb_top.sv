@@ -53,10 +53,11 @@ module tb_top;
     kme_tb_job job;
 
     job = tests.sb.running();
-    if (sink.accepted != beats_seen || tests.memory.bursts != bursts_seen || job == null)
+    if (sink.accepted != beats_seen || tests.memory.bursts + tests.memory.writes != bursts_seen ||
+        job == null)
       progress = ctl.cycle;
     beats_seen  = sink.accepted;
-    bursts_seen = tests.memory.bursts;
+    bursts_seen = tests.memory.bursts + tests.memory.writes;
     if (ctl.cycle > max_cycles)
       fail($sformatf("watchdog: %0d cycles", max_cycles));
     if (ctl.cycle - progress > stall_cycles)

@@ -15,6 +15,8 @@ source_of() {
         testsrc2)   echo "testsrc2=size=$size:rate=30" ;;
         mandelbrot) echo "mandelbrot=size=$size:rate=30,zoompan=z='1.0+0.02*on':x='iw/2-iw/zoom/2+3*on':y='ih/2-ih/zoom/2+2*on':d=1:s=$size" ;;
         noise)      echo "color=c=0x808080:size=$size:rate=30,noise=alls=60:allf=t+u" ;;
+        pan)        echo "testsrc2=size=480x400:rate=30,crop=${size%x*}:${size#*x}:x='4*n':y='3*n'" ;;
+        zoom)       source_of mandelbrot "$size" ;;
     esac
 }
 
@@ -36,5 +38,15 @@ for size in 352x288 1280x720; do
 done
 make_clip testsrc2 1928x128 3 gray     8
 make_clip testsrc2 1928x128 3 gray10le 10
+
+# Throughput pictures
+for name in testsrc2 mandelbrot noise; do
+    make_clip "$name" 3840x256 3 gray     8
+    make_clip "$name" 3840x256 3 gray10le 10
+done
+
+# Quality sequences: a crop window moving 4 and 3 samples a frame, and a zoom
+make_clip pan  352x288 6 gray 8
+make_clip zoom 352x288 6 gray 8
 
 echo "make_inputs.sh: $(ls "$out_dir" | wc -l) files in $out_dir"
