@@ -16,6 +16,7 @@ source_of() {
         mandelbrot) echo "mandelbrot=size=$size:rate=30,zoompan=z='1.0+0.02*on':x='iw/2-iw/zoom/2+3*on':y='ih/2-ih/zoom/2+2*on':d=1:s=$size" ;;
         noise)      echo "color=c=0x808080:size=$size:rate=30,noise=alls=60:allf=t+u" ;;
         pan)        echo "testsrc2=size=480x400:rate=30,crop=${size%x*}:${size#*x}:x='4*n':y='3*n'" ;;
+        pan_mandelbrot) echo "mandelbrot=size=480x400:rate=30,crop=${size%x*}:${size#*x}:x='4*n':y='3*n'" ;;
         zoom)       source_of mandelbrot "$size" ;;
     esac
 }
@@ -45,8 +46,10 @@ for name in testsrc2 mandelbrot noise; do
     make_clip "$name" 3840x256 3 gray10le 10
 done
 
-# Quality sequences: a crop window moving 4 and 3 samples a frame, and a zoom
+# Quality sequences: a crop window moving 4 and 3 samples a frame over two
+# sources, and a zoom
 make_clip pan  352x288 6 gray 8
+make_clip pan_mandelbrot 352x288 6 gray 8
 make_clip zoom 352x288 6 gray 8
 
 echo "make_inputs.sh: $(ls "$out_dir" | wc -l) files in $out_dir"
