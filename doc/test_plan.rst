@@ -38,10 +38,14 @@ Register block    Reset values, masks, AW and W in either order, backpressure,
                   rule, overflow, interrupt, reset in mid-transaction
 Job control       Done, queue, abort with jobs queued, error and flush, submit
                   during a drain, abort in the completion cycle, abort with
-                  error, abort while idle, CTU walk order and flags
+                  error, abort while idle, held aborts and errors followed by
+                  submits with the stream stalled, CTU walk order and flags
 Fetch engine      Sizes 64x64 to 4096 wide, partial CTUs, windows 8 to 64,
-                  read limits 1 to 32, two references, backpressure, SLVERR on
-                  each stream, stop, stripe rate at 200 cycles of latency
+                  read limits 1 to 32, two references, 8 and 10 bits with
+                  non-zero upper container bits, co-located reads, field
+                  writes under AW and W backpressure, backpressure, SLVERR on
+                  each stream and on field reads and writes, stop with field
+                  traffic, stripe rate at 3840x256 with latency 100 to 300
 Window memory     Random reads at every alignment against a ring model, word
                   and row wrap, band changes, hazard checker live test, RAM
                   wrapper shapes
@@ -52,9 +56,18 @@ SAD array         Random tiles and masks, quadrants, bubbles, 16 tiles of 1023
 Reuse registers   Random loads, shifts and selects against a model array
 Search            Random landscapes, flat picture, caps 1 to 32, window edges,
                   partial CTUs, early exit, stop, reset, two references, array
-                  use
+                  use, spatial and co-located predictors with a stand-in
+                  predictor unit that checks the dependency order, 1928 wide
+Dispatch          Exact pick of the earliest ready search against a model of
+                  the dependency rule every cycle, flat and spatial jobs, stop
+Predictors        Answers, pmv, field beats, line buffer across CTU rows and
+                  the left column at widths 64 to 4096, heights not multiples
+                  of 64, one and two references, every block size, stop and
+                  reset in mid-traffic
 Results           Random completion order, backpressure, half allocation,
-                  trailers of every status, drop after a gap
+                  trailers of every status, drop after a gap, a whole CTU
+                  streamed back to back while finishes aim at the bank under
+                  read
 ================  ===========================================================
 
 Top-Level Tests
@@ -103,19 +116,51 @@ reset_sweep                Resets of 1 to 8 cycles at many points of a job
 queue_edge                 Submits around the release of a full queue
 abort_submit               ABORT and SUBMIT in one write, strobes and
                            unaligned addresses
-abort_held                 Aborts held behind a done trailer or a drain
+abort_held                 Aborts held behind a done trailer or a drain, and
+                           an error, each followed by a submit that must run
+pred_cif, pred_hd          Two references, spatial and co-located predictors
+                           and the vector cost on each generator at 8 and
+                           10 bits, with the output field of one job read in
+                           place by the next at 352x288
+coloc                      Every combination of two references, spatial and
+                           co-located, with unused field bases misaligned
+pred_outside               Co-located vectors just outside the window and at
+                           the 16-bit extremes, with edge flags
+flat_pred                  Flat pictures with every predictor on, every cost
+                           ties and the zero vector wins
+sad_max                    Every sample 1023 against 0 with non-zero upper
+                           container bits
+slverr_field               SLVERR on field reads and writes with the error
+                           source and address
+field_inplace              200x136, 1928x128 and 72x200 with the smallest
+                           field pitch, fields chained in place
+early                      EARLY that never, sometimes and always stops
+accept_modes               Settings the submit check must accept
+random_full                Random jobs over every parameter with fast, random
+                           and slow memory
+two_ref variants           The wide, window, cap, queue, tiny, edge_mv,
+                           short_band, cost_table, abort_stall, random, storm
+                           and slverr scenarios with two references
+throughput                 3840x256, two references, RX 64, RY 32, CAP 16,
+                           latency 100 to 300, stream always ready, on each
+                           generator at 8 and 10 bits, measuring cycles per CTU
+                           over CTU rows 1 and 2 and read bytes against the
+                           ideal
+quality                    Five frames each of a testsrc2 pan and a mandelbrot
+                           pan (352x288 crops of a 480x400 source moving 4 and 3
+                           samples a frame) and a mandelbrot zoom, RX 32, RY 16,
+                           CAP 16, spatial and co-located on, comparing the
+                           mean best cost with the exhaustive search
 =========================  ==================================================
+
+The ideal read traffic counts, for each reference and CTU row, the band rows
+64r - RY to 64r + 63 + RY clamped to the picture once, plus the current picture
+and each co-located beat once, in whole 32-byte beats.
 
 Cases Not Built Yet
 ===================
 
-The cases below belong to features that the submit check still rejects. They
-join the lists when the features land.
-
-* Field reads and writes of partial CTUs (1280x720, 1928 wide) with guard
-  regions around both fields, and a field read and written in place.
-* Early exit at the top level with the small-diamond invariant.
-* The 8x8 throughput measurement and the 16x16 throughput and traffic
-  measurement with two references and 10-bit samples at 3840 wide.
-* All samples at 1023 with 64x64 blocks.
-* Spatial and co-located predictors, including predictors outside the window.
+8x8, 32x32 and 64x64 blocks are rejected by the submit check. Their cases at
+the top level (every corner case in every block size, the 8x8 throughput
+measurement, and all samples at 1023 with 64x64 blocks) join the lists when
+they land.
