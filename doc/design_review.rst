@@ -61,17 +61,18 @@ the row says so.
      - High
      - Only units whose top-left sample lies inside the picture are read or
        written, with WSTRB masking past the right edge.
-     - Not built yet. The rule is in the interface specification, and the test
-       plan has 1280x720 and 1928-wide runs with guard regions around the
-       field.
+     - The fetch unit test with field reads and writes at partial widths, and
+       the top-level pred_hd (1280x720) and field_inplace (1928x128, 200x136,
+       72x200 at the smallest field pitch) scenarios, whose memory model fails
+       on any access outside a field's rows.
    * - A large early-exit threshold ends searches after the predictor round
        with only the early flag, breaking the small-diamond invariant.
      - Medium
      - A search that stops before convergence sets the cap flag, and the early
        flag gives the reason.
-     - Search unit test with early-exit thresholds and the invariant check. The
-       submit check rejects a non-zero threshold until the top-level tests
-       cover it.
+     - Search unit test with early-exit thresholds and the invariant check, and
+       the top-level early scenario with thresholds that never, sometimes and
+       always stop.
    * - Job A fails, the queue is flushed, and queued job B never sends a
        trailer. An abort in A's completion cycle had no outcome.
      - Medium
@@ -114,3 +115,46 @@ the row says so.
        trailer is sent.
      - Job control unit test and the top-level abort, abort_sweep and
        abort_held scenarios, which submit during and after an abort drain.
+   * - The results store held 256 records of 88 bits in flops, 22.5 kbit with
+       a 256-to-1 read mux, far over the 4,096 bits allowed for a flop array.
+       A single-port macro cannot take a finish and a record read in one
+       cycle, so moving the store to macros alone would stall the stream.
+     - High
+     - The store is two banks of 128 rows, each two 128x64 macros through
+       ``kme_ram_sp``. Records alternate between the banks in send order, so
+       consecutive reads never use one bank. A two-entry write buffer per bank
+       takes a finish that meets a read of its bank, and a record is sent only
+       after it has reached its bank.
+     - Results unit test, whose full-rate job streams a whole CTU back to back
+       while finishes arrive in bursts of four, half of them aimed at the bank
+       under read, and which fails on any stream bubble behind a finished
+       record. The store assertions check buffer overflow, finish order,
+       bank contents and a bounded wait for every buffered finish.
+   * - Job A is done and its trailer waits on a stalled stream. Software
+       writes ABORT and then submits job C. The held abort acted when A's
+       trailer was sent and flushed C, although C was submitted after the
+       abort.
+     - Medium
+     - An abort or error owns the jobs queued in the cycle that it is
+       accepted. A held abort keeps its own count, the queue level less the
+       jobs of the drain under way, and flushes only those. Later jobs stay
+       queued and the first starts once the flushed trailers are sent.
+     - Job control unit test: a stalled done trailer then abort and submit,
+       with and without a queued job, an abort held during a drain and during
+       a stalled drain trailer then submit, and an error then submit. Its
+       random runs check that every job queued at an abort or error is flushed
+       and every later job starts. The job control assertions bound the held
+       scope by the queue.
+   * - The window test of a candidate in the search context was split by the
+       formatter into one ``$signed(`` call per line and no longer read as a
+       comparison.
+     - Low
+     - Every such comparison is a named wire whose formatted line reads as
+       written. No other RTL file had the pattern.
+     - Lint and the search unit tests, which run the same comparisons.
+   * - The README said that the throughput and traffic targets are set for
+       10-bit samples. The requirements name no bit depth, so the targets hold
+       at 8 and at 10 bits.
+     - Low
+     - The README states both, and the throughput tests run at both depths.
+     - Top-level throughput scenarios at 8 and 10 bits on each generator.
