@@ -12,10 +12,7 @@ module kme_search (
     // Job parameters
     input wire [   `KME_WIDTH_W-1:0] prm_width,
     input wire [  `KME_HEIGHT_W-1:0] prm_height,
-    // Only 16x16 blocks are searched
-    // verilator lint_off UNUSEDSIGNAL
     input wire [                1:0] prm_block,
-    // verilator lint_on UNUSEDSIGNAL
     input wire                       prm_two_ref,
     input wire                       prm_spatial,
     input wire                       prm_coloc,
@@ -196,6 +193,8 @@ module kme_search (
   wire [             N*6-1:0] pt_abs_x;
   wire [             N*6-1:0] pt_abs_y;
   wire [             N*3-1:0] pt_k;
+  wire [             N*4-1:0] pt_tiles;
+  wire [             N*2-1:0] pt_quad;
   wire [               N-1:0] pt_grant;
   wire [               N-1:0] ld_valid;
   wire [            N*XW-1:0] ld_x;
@@ -252,8 +251,6 @@ module kme_search (
   wire [  `KME_REC_IDX_W-1:0] dsp_index;
   wire                        dsp_half;
   wire [                 1:0] dsp_slot;
-  wire [                 1:0] dsp_trow;
-  wire [                 1:0] dsp_tcol;
   wire [                 1:0] gd_release;
   wire [     `KME_WORD_W-1:0] gd_release_word;
   wire                        ctu_empty;
@@ -261,8 +258,8 @@ module kme_search (
   wire [                 1:0] half_open;
   wire [                 1:0] half_chain;
   wire                        half_head;
-  wire [                 5:0] half_cols;
-  wire [                 5:0] half_rows;
+  wire [                 7:0] half_cols;
+  wire [                 7:0] half_rows;
   wire [2*`KME_CTU_IDX_W-1:0] half_col;
   wire [2*`KME_CTU_IDX_W-1:0] half_row;
   wire [                 3:0] half_slot;
@@ -276,6 +273,7 @@ module kme_search (
       .job_stop        (job_stop),
       .prm_width       (prm_width),
       .prm_height      (prm_height),
+      .prm_block       (prm_block),
       .prm_two_ref     (prm_two_ref),
       .prm_range_x     (prm_range_x),
       .ctu_valid       (ctu_valid),
@@ -337,12 +335,36 @@ module kme_search (
   reg [11:0] done_block_x_reg;
   reg [11:0] done_block_y_reg;
   reg        done_ref_reg;
+  reg [ 2:0] done_brow;
+  reg [ 2:0] done_bcol;
+
+  always @* begin
+    case (prm_block)
+      `KME_BLK_8: begin
+        done_brow = done_block_y_reg[5:3];
+        done_bcol = done_block_x_reg[5:3];
+      end
+      `KME_BLK_16: begin
+        done_brow = {1'b0, done_block_y_reg[5:4]};
+        done_bcol = {1'b0, done_block_x_reg[5:4]};
+      end
+      `KME_BLK_32: begin
+        done_brow = {2'b00, done_block_y_reg[5]};
+        done_bcol = {2'b00, done_block_x_reg[5]};
+      end
+      default: begin
+        done_brow = 3'd0;
+        done_bcol = 3'd0;
+      end
+    endcase
+  end
 
   kme_search_dispatch u_dispatch (
       .clk        (clk),
       .rst_n      (rst_n),
       .job_clear  (job_clear),
       .job_stop   (job_stop),
+      .prm_block  (prm_block),
       .prm_two_ref(prm_two_ref),
       .prm_spatial(prm_spatial),
       .ctu_start  (half_start),
@@ -362,12 +384,10 @@ module kme_search (
       .dsp_index  (dsp_index),
       .dsp_half   (dsp_half),
       .dsp_slot   (dsp_slot),
-      .dsp_trow   (dsp_trow),
-      .dsp_tcol   (dsp_tcol),
       .fin_valid  (done_valid_reg),
       .fin_half   (done_half_reg),
-      .fin_trow   (done_block_y_reg[5:4]),
-      .fin_tcol   (done_block_x_reg[5:4]),
+      .fin_brow   (done_brow),
+      .fin_bcol   (done_bcol),
       .fin_ref    (done_ref_reg),
       .all_sent   (half_all_sent),
       .quiet      (half_quiet)
@@ -447,6 +467,16 @@ module kme_search (
   // ---------------------------------------------------------------------------
   // Current tile reads
   // ---------------------------------------------------------------------------
+  // Blocks up to 16x16 read one current tile per search, and the contexts
+  // keep it. Larger blocks read the current tiles with every point, in the
+  // issue stage, and the read port follows the job's block size.
+  wire                   stream = prm_block[1];
+  wire                   cbs_valid;
+  wire [            1:0] cbs_slot;
+  wire [            1:0] cbs_trow;
+  wire [            1:0] cbs_tcol;
+  wire [         TW-1:0] cbs_tag;
+
   reg                    cb_valid_reg;
   reg  [            1:0] cb_slot_reg;
   reg  [            1:0] cb_trow_reg;
@@ -481,11 +511,11 @@ module kme_search (
     end
   end
 
-  assign cb_rd_valid = cb_valid_reg;
-  assign cb_rd_slot  = cb_slot_reg;
-  assign cb_rd_trow  = cb_trow_reg;
-  assign cb_rd_tcol  = cb_tcol_reg;
-  assign cb_rd_tag   = {{(TW - CW) {1'b0}}, cb_ctx_reg};
+  assign cb_rd_valid = stream ? cbs_valid : cb_valid_reg;
+  assign cb_rd_slot  = stream ? cbs_slot : cb_slot_reg;
+  assign cb_rd_trow  = stream ? cbs_trow : cb_trow_reg;
+  assign cb_rd_tcol  = stream ? cbs_tcol : cb_tcol_reg;
+  assign cb_rd_tag   = stream ? cbs_tag : {{(TW - CW) {1'b0}}, cb_ctx_reg};
 
   // ---------------------------------------------------------------------------
   // Contexts and their reuse registers
@@ -527,6 +557,7 @@ module kme_search (
           .job_clear  (job_clear),
           .prm_width  (prm_width),
           .prm_height (prm_height),
+          .prm_block  (prm_block),
           .prm_range_x(prm_range_x),
           .prm_range_y(prm_range_y),
           .prm_cap    (prm_cap),
@@ -538,8 +569,6 @@ module kme_search (
           .dsp_index  (dsp_index),
           .dsp_half   (dsp_half),
           .dsp_slot   (dsp_slot),
-          .dsp_trow   (dsp_trow),
-          .dsp_tcol   (dsp_tcol),
           .busy       (ctx_busy[g]),
           .pa_valid   (answer_valid && (answer_ctx == g[CW-1:0])),
           .pa_avail   (answer_avail),
@@ -570,6 +599,8 @@ module kme_search (
           .pt_abs_x   (pt_abs_x[g*6+:6]),
           .pt_abs_y   (pt_abs_y[g*6+:6]),
           .pt_k       (pt_k[g*3+:3]),
+          .pt_tiles   (pt_tiles[g*4+:4]),
+          .pt_quad    (pt_quad[g*2+:2]),
           .pt_grant   (pt_grant[g]),
           .ld_valid   (ld_valid[g]),
           .ld_x       (ld_x[g*XW+:XW]),
@@ -626,6 +657,10 @@ module kme_search (
   // Issue and SAD array
   // ---------------------------------------------------------------------------
   wire                    sad_in_valid;
+  wire                    sad_in_first;
+  wire                    sad_in_last;
+  wire                    sad_in_quad_en;
+  wire [             1:0] sad_in_quad;
   wire [          TB-1:0] sad_in_cur;
   wire [          TB-1:0] sad_in_ref;
   wire [ `KME_TILE_N-1:0] sad_in_mask;
@@ -641,6 +676,7 @@ module kme_search (
       .clk           (clk),
       .rst_n         (rst_n),
       .job_clear     (job_clear),
+      .prm_block     (prm_block),
       .prm_cost_table(prm_cost_table),
       .ctx_ref       (ctx_ref),
       .pt_valid      (pt_valid),
@@ -651,6 +687,11 @@ module kme_search (
       .pt_abs_x      (pt_abs_x),
       .pt_abs_y      (pt_abs_y),
       .pt_k          (pt_k),
+      .pt_tiles      (pt_tiles),
+      .pt_quad       (pt_quad),
+      .pt_slot       (cbq_slot),
+      .pt_trow       (cbq_trow),
+      .pt_tcol       (cbq_tcol),
       .pt_grant      (pt_grant),
       .ld_valid      (ld_valid),
       .ld_x          (ld_x),
@@ -666,11 +707,22 @@ module kme_search (
       .win_rd_use    (win_rd_use),
       .win_rd_tag    (win_rd_tag),
       .win_rs_tile   ({win1_rs_tile, win0_rs_tile}),
+      .cb_valid      (cbs_valid),
+      .cb_ready      (cb_rd_ready),
+      .cb_slot       (cbs_slot),
+      .cb_trow       (cbs_trow),
+      .cb_tcol       (cbs_tcol),
+      .cb_tag        (cbs_tag),
+      .cb_rs_tile    (cb_rs_tile),
       .cur_tile      (cur_tile),
       .reuse_tile    (reuse_tile),
       .col_valid     (col_valid),
       .row_valid     (row_valid),
       .sad_valid     (sad_in_valid),
+      .sad_first     (sad_in_first),
+      .sad_last      (sad_in_last),
+      .sad_quad_en   (sad_in_quad_en),
+      .sad_quad      (sad_in_quad),
       .sad_cur       (sad_in_cur),
       .sad_ref       (sad_in_ref),
       .sad_mask      (sad_in_mask),
@@ -693,13 +745,13 @@ module kme_search (
       .clk       (clk),
       .rst_n     (rst_n),
       .in_valid  (sad_in_valid),
-      .in_first  (1'b1),
-      .in_last   (1'b1),
+      .in_first  (sad_in_first),
+      .in_last   (sad_in_last),
       .in_cur    (sad_in_cur),
       .in_ref    (sad_in_ref),
       .in_mask   (sad_in_mask),
-      .in_quad_en(1'b0),
-      .in_quad   (2'd0),
+      .in_quad_en(sad_in_quad_en),
+      .in_quad   (sad_in_quad),
       .in_vcost  (sad_in_vcost),
       .in_tag    (sad_in_tag),
       .out_valid (sad_out_valid),

@@ -12,6 +12,7 @@ module kme_search_ctu (
     // Job parameters
     input wire [ `KME_WIDTH_W-1:0] prm_width,
     input wire [`KME_HEIGHT_W-1:0] prm_height,
+    input wire [              1:0] prm_block,
     input wire                     prm_two_ref,
     input wire [    `KME_RX_W-1:0] prm_range_x,
 
@@ -59,8 +60,8 @@ module kme_search_ctu (
     output wire [                 1:0] half_open,
     output wire [                 1:0] half_chain,
     output wire                        half_head,
-    output wire [                 5:0] half_cols,
-    output wire [                 5:0] half_rows,
+    output wire [                 7:0] half_cols,
+    output wire [                 7:0] half_rows,
     output wire [2*`KME_CTU_IDX_W-1:0] half_col,
     output wire [2*`KME_CTU_IDX_W-1:0] half_row,
     output wire [                 3:0] half_slot,
@@ -98,8 +99,8 @@ module kme_search_ctu (
   reg           row_last_reg                   [0:1];
   reg           last_reg                       [0:1];
   reg  [   1:0] slot_reg                       [0:1];
-  reg  [   2:0] cols_reg                       [0:1];
-  reg  [   2:0] rows_reg                       [0:1];
+  reg  [   3:0] cols_reg                       [0:1];
+  reg  [   3:0] rows_reg                       [0:1];
   reg  [WW-1:0] ready_word_reg                 [0:1];
   reg  [WW-1:0] free_word_reg                  [0:1];
 
@@ -118,10 +119,34 @@ module kme_search_ctu (
   wire [`KME_WIDTH_W-1:0] remain_y = {1'b0, prm_height} - {1'b0, ctu_row, 6'd0};
   wire remain_x_full = (remain_x[`KME_WIDTH_W-1:6] != 0);
   wire remain_y_full = (remain_y[`KME_WIDTH_W-1:6] != 0);
-  wire [2:0] remain_x_blocks = {1'b0, remain_x[5:4]} + {2'd0, remain_x[3:0] != 4'd0};
-  wire [2:0] remain_y_blocks = {1'b0, remain_y[5:4]} + {2'd0, remain_y[3:0] != 4'd0};
-  wire [2:0] take_cols = remain_x_full ? 3'd4 : remain_x_blocks;
-  wire [2:0] take_rows = remain_y_full ? 3'd4 : remain_y_blocks;
+
+  // Blocks of a partial CTU, ceil(remain / N) on the low six bits
+  function [3:0] part_blocks;
+    input [1:0] block;
+    input [5:0] remain;
+    begin
+      case (block)
+        `KME_BLK_8:  part_blocks = {1'b0, remain[5:3]} + {3'd0, remain[2:0] != 3'd0};
+        `KME_BLK_16: part_blocks = {2'b00, remain[5:4]} + {3'd0, remain[3:0] != 4'd0};
+        `KME_BLK_32: part_blocks = {3'b000, remain[5]} + {3'd0, remain[4:0] != 5'd0};
+        default:     part_blocks = 4'd1;
+      endcase
+    end
+  endfunction
+
+  reg [3:0] grid_blocks;
+
+  always @* begin
+    case (prm_block)
+      `KME_BLK_8:  grid_blocks = 4'd8;
+      `KME_BLK_16: grid_blocks = 4'd4;
+      `KME_BLK_32: grid_blocks = 4'd2;
+      default:     grid_blocks = 4'd1;
+    endcase
+  end
+
+  wire [3:0] take_cols = remain_x_full ? grid_blocks : part_blocks(prm_block, remain_x[5:0]);
+  wire [3:0] take_rows = remain_y_full ? grid_blocks : part_blocks(prm_block, remain_y[5:0]);
   wire [`KME_XE_W-1:0] take_x = {1'b0, ctu_col, 6'd0};
   // Only the word index of these two columns is kept
   // verilator lint_off UNUSEDSIGNAL
@@ -179,11 +204,12 @@ module kme_search_ctu (
   wire offer_head = entry_valid[head_reg] && !alloc_reg[head_reg];
   wire offer_other = entry_valid[other] && !alloc_reg[other];
   wire offer_want = offer_head || offer_other;
-  wire [2:0] offer_cols = cols_reg[offer_pick];
-  wire [2:0] offer_rows = rows_reg[offer_pick];
-  wire [4:0] offer_blocks = ({5{offer_rows[0]}} & {2'd0, offer_cols}) +
-                            ({5{offer_rows[1]}} & {1'd0, offer_cols, 1'b0}) +
-                            ({5{offer_rows[2]}} & {offer_cols[2:0], 2'b00});
+  wire [3:0] offer_cols = cols_reg[offer_pick];
+  wire [3:0] offer_rows = rows_reg[offer_pick];
+  wire [6:0] offer_blocks = ({7{offer_rows[0]}} & {3'd0, offer_cols}) +
+                            ({7{offer_rows[1]}} & {2'd0, offer_cols, 1'b0}) +
+                            ({7{offer_rows[2]}} & {1'd0, offer_cols, 2'b00}) +
+                            ({7{offer_rows[3]}} & {offer_cols, 3'b000});
   wire offer_done = offer_valid_reg && res_ctu_ready;
 
   // ---------------------------------------------------------------------------
@@ -269,7 +295,7 @@ module kme_search_ctu (
     end else if (!offer_valid_reg && offer_want && !job_stop) begin
       offer_valid_next = 1'b1;
       offer_entry_next = offer_pick;
-      offer_nrec_next  = {{(NW - 5) {1'b0}}, offer_blocks} << prm_two_ref;
+      offer_nrec_next  = {{(NW - 7) {1'b0}}, offer_blocks} << prm_two_ref;
     end
 
     // Predictor unit handshake
@@ -381,8 +407,8 @@ module kme_search_ctu (
       assign half_start[h]      = take && (tail == h[0]);
       assign half_open[h]       = entry_valid[h] && alloc_reg[h] && accepted_reg[h] && ready_reg[h];
       assign half_chain[h]      = (count_reg == 2'd2) && (head_reg != h[0]) && (col_reg[h] != 0);
-      assign half_cols[3*h+:3]  = cols_reg[h];
-      assign half_rows[3*h+:3]  = rows_reg[h];
+      assign half_cols[4*h+:4]  = cols_reg[h];
+      assign half_rows[4*h+:4]  = rows_reg[h];
       assign half_col[CW*h+:CW] = col_reg[h];
       assign half_row[CW*h+:CW] = row_reg[h];
       assign half_slot[2*h+:2]  = slot_reg[h];

@@ -13,6 +13,7 @@ module kme_search_ctx #(
     // Job parameters
     input wire [ `KME_WIDTH_W-1:0] prm_width,
     input wire [`KME_HEIGHT_W-1:0] prm_height,
+    input wire [              1:0] prm_block,
     input wire [    `KME_RX_W-1:0] prm_range_x,
     input wire [    `KME_RY_W-1:0] prm_range_y,
     input wire [   `KME_CAP_W-1:0] prm_cap,
@@ -26,8 +27,6 @@ module kme_search_ctx #(
     input  wire [`KME_REC_IDX_W-1:0] dsp_index,
     input  wire                      dsp_half,
     input  wire [               1:0] dsp_slot,
-    input  wire [               1:0] dsp_trow,
-    input  wire [               1:0] dsp_tcol,
     output wire                      busy,
 
     // Predictor answer of the dispatched search
@@ -64,6 +63,8 @@ module kme_search_ctx #(
     output wire [          5:0] pt_abs_x,
     output wire [          5:0] pt_abs_y,
     output wire [          2:0] pt_k,
+    output wire [          3:0] pt_tiles,
+    output wire [          1:0] pt_quad,
     input  wire                 pt_grant,
 
     // Neighborhood window reads
@@ -139,6 +140,10 @@ module kme_search_ctx #(
   localparam FW = `KME_FV_W;
   localparam SW = 14;
   localparam PN = `KME_PRED_N;
+
+  // Blocks of 32x32 and 64x64 stream their tiles from the window and the
+  // current CTU buffer for every point, without the reuse registers.
+  wire stream = prm_block[1];
 
   // ---------------------------------------------------------------------------
   // Diamond offsets in evaluation order
@@ -244,14 +249,16 @@ module kme_search_ctx #(
   reg [`KME_REC_IDX_W-1:0] index_reg;
   reg half_reg;
   reg [1:0] slot_reg;
-  reg [1:0] trow_reg;
-  reg [1:0] tcol_reg;
   reg [SW-1:0] base_x_reg;
   reg [`KME_YE_W-1:0] base_y_reg;
   reg [`KME_WORD_W-1:0] word_lo_reg;
   reg [`KME_WORD_W-1:0] word_hi_reg;
+  reg [`KME_WIDTH_W-1:0] remain_x_reg;
+  reg [`KME_WIDTH_W-1:0] remain_y_reg;
   reg [15:0] col_valid_reg;
   reg [15:0] row_valid_reg;
+  reg [1:0] tiles_x_reg;
+  reg [1:0] tiles_y_reg;
   reg [`KME_TILE_BITS-1:0] cur_tile_reg;
   reg [XW-1:0] center_x_reg;
   reg [YW-1:0] center_y_reg;
@@ -517,9 +524,9 @@ module kme_search_ctx #(
       ST_IDLE: begin
         if (dsp_valid) begin
           st_next          = ST_CUR;
-          cbq_pend_next    = 1'b1;
+          cbq_pend_next    = !stream;
           cur_wait_next    = 1'b0;
-          cur_have_next    = 1'b0;
+          cur_have_next    = stream;
           answer_wait_next = 1'b1;
           kind_next        = KIND_PRED;
           k_next           = 3'd0;
@@ -570,17 +577,17 @@ module kme_search_ctx #(
           case (kind_reg)
             KIND_PRED: begin
               kind_next    = KIND_LARGE;
-              ld_mask_next = 4'b1111;
+              ld_mask_next = stream ? 4'd0 : 4'b1111;
             end
             KIND_LARGE: begin
               kind_next     = improved_reg ? KIND_LARGE : KIND_SMALL;
-              ld_mask_next  = improved_reg ? refill : 4'd0;
-              sh_valid_next = improved_reg;
+              ld_mask_next  = (improved_reg && !stream) ? refill : 4'd0;
+              sh_valid_next = improved_reg && !stream;
             end
             default: begin
               kind_next     = KIND_SMALL;
-              ld_mask_next  = refill;
-              sh_valid_next = 1'b1;
+              ld_mask_next  = stream ? 4'd0 : refill;
+              sh_valid_next = !stream;
             end
           endcase
         end
@@ -639,14 +646,57 @@ module kme_search_ctx #(
   // ---------------------------------------------------------------------------
   // Search payload
   // ---------------------------------------------------------------------------
-  wire [`KME_WIDTH_W-1:0] remain_x = prm_width - {1'b0, block_x_reg};
-  wire [`KME_WIDTH_W-1:0] remain_y = {1'b0, prm_height} - {1'b0, block_y_reg};
+  // An 8x8 block is searched as the aligned 16x16 tile that holds it, so the
+  // window and the masks are taken from the tile origin.
+  wire [11:0] tile_x = {block_x_reg[11:4], 4'd0};
+  wire [11:0] tile_y = {block_y_reg[11:4], 4'd0};
+  wire [`KME_WIDTH_W-1:0] remain_x = prm_width - {1'b0, tile_x};
+  wire [`KME_WIDTH_W-1:0] remain_y = {1'b0, prm_height} - {1'b0, tile_y};
+  reg [1:0] span_tiles;
+  reg [5:0] span_last;
+
+  always @* begin
+    case (prm_block)
+      `KME_BLK_32: begin
+        span_tiles = 2'd1;
+        span_last  = 6'd31;
+      end
+      `KME_BLK_64: begin
+        span_tiles = 2'd3;
+        span_last  = 6'd63;
+      end
+      default: begin
+        span_tiles = 2'd0;
+        span_last  = 6'd15;
+      end
+    endcase
+  end
+
   // Only the word index of the window edges is kept
   // verilator lint_off UNUSEDSIGNAL
-  wire [SW-1:0] window_lo_x = base_x_reg - {{(SW - `KME_RX_W) {1'b0}}, prm_range_x};
-  wire [SW-1:0] window_hi_x = base_x_reg + {{(SW - `KME_RX_W) {1'b0}}, prm_range_x} + 14'd15;
+  wire [SW-1:0] range_x_wide = {{(SW - `KME_RX_W) {1'b0}}, prm_range_x};
+  wire [SW-1:0] span_last_wide = {{(SW - 6) {1'b0}}, span_last};
+  wire [SW-1:0] window_lo_x = base_x_reg - range_x_wide;
+  wire [SW-1:0] window_hi_x = base_x_reg + range_x_wide + span_last_wide;
   // verilator lint_on UNUSEDSIGNAL
 
+  // Last tile column and row of the block inside the picture, and the
+  // sample masks of that tile. Every earlier tile is wholly inside.
+  wire span_x_inside = (remain_x_reg > {{(`KME_WIDTH_W - 6) {1'b0}}, span_last});
+  wire span_y_inside = (remain_y_reg > {{(`KME_WIDTH_W - 6) {1'b0}}, span_last});
+  // Only the tile index of the last sample is kept
+  // verilator lint_off UNUSEDSIGNAL
+  wire [5:0] remain_x_less = remain_x_reg[5:0] - 6'd1;
+  wire [5:0] remain_y_less = remain_y_reg[5:0] - 6'd1;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [1:0] last_tile_x = span_x_inside ? span_tiles : remain_x_less[5:4];
+  wire [1:0] last_tile_y = span_y_inside ? span_tiles : remain_y_less[5:4];
+  wire [15:0] last_cols = (span_x_inside || remain_x_reg[3:0] == 4'd0) ? 16'hFFFF : thermometer(
+      {{(`KME_WIDTH_W - 4) {1'b0}}, remain_x_reg[3:0]}
+  );
+  wire [15:0] last_rows = (span_y_inside || remain_y_reg[3:0] == 4'd0) ? 16'hFFFF : thermometer(
+      {{(`KME_WIDTH_W - 4) {1'b0}}, remain_y_reg[3:0]}
+  );
 
   // The reference selects which window's responses this context sees, so it
   // is reset like control state even before the first search.
@@ -662,24 +712,27 @@ module kme_search_ctx #(
       index_reg   <= dsp_index;
       half_reg    <= dsp_half;
       slot_reg    <= dsp_slot;
-      trow_reg    <= dsp_trow;
-      tcol_reg    <= dsp_tcol;
     end
 
-    // Derived values settle while the current tile is read
+    // Derived values settle while the current tile and the predictor answer
+    // are on their way, which takes at least three cycles after dispatch.
     if (st_reg == ST_CUR) begin
-      base_x_reg    <= {2'b00, block_x_reg} + `KME_COORD_OFS;
-      base_y_reg    <= {1'b0, block_y_reg} + `KME_COORD_OFS;
+      base_x_reg    <= {2'b00, tile_x} + `KME_COORD_OFS;
+      base_y_reg    <= {1'b0, tile_y} + `KME_COORD_OFS;
+      remain_x_reg  <= remain_x;
+      remain_y_reg  <= remain_y;
       word_lo_reg   <= window_lo_x[SW-2:4];
       word_hi_reg   <= window_hi_x[SW-2:4];
-      col_valid_reg <= thermometer(remain_x);
-      row_valid_reg <= thermometer(remain_y);
+      col_valid_reg <= last_cols;
+      row_valid_reg <= last_rows;
+      tiles_x_reg   <= last_tile_x;
+      tiles_y_reg   <= last_tile_y;
     end
 
     if (cur_arrive) cur_tile_reg <= cb_rs_tile;
 
     if (scan_take) begin
-      p_win_reg   <= in_pred_round;
+      p_win_reg   <= in_pred_round || stream;
       p_x_reg     <= base_x_reg + {{(SW - XW) {cand_x[XW-1]}}, cand_x};
       p_y_reg     <= base_y_reg + {{(`KME_YE_W - YW) {cand_y[YW-1]}}, cand_y};
       p_abs_x_reg <= cand_abs_x;
@@ -724,8 +777,8 @@ module kme_search_ctx #(
 
   assign cbq_valid   = (st_reg == ST_CUR) && cbq_pend_reg;
   assign cbq_slot    = slot_reg;
-  assign cbq_trow    = trow_reg;
-  assign cbq_tcol    = tcol_reg;
+  assign cbq_trow    = block_y_reg[5:4];
+  assign cbq_tcol    = block_x_reg[5:4];
 
   assign pt_valid    = p_valid_reg;
   assign pt_win      = p_win_reg;
@@ -736,6 +789,8 @@ module kme_search_ctx #(
   assign pt_abs_x    = p_abs_x_reg;
   assign pt_abs_y    = p_abs_y_reg;
   assign pt_k        = p_k_reg;
+  assign pt_tiles    = {tiles_y_reg, tiles_x_reg};
+  assign pt_quad     = {block_y_reg[3], block_x_reg[3]};
 
   assign ld_valid    = (st_reg == ST_ROUND) && (ld_mask_reg != 4'd0);
   assign ld_qx       = ld_pick_qx;

@@ -7,6 +7,7 @@ module kme_search_issue (
     input wire                       clk,
     input wire                       rst_n,
     input wire                       job_clear,
+    input wire [                1:0] prm_block,
     input wire [`KME_TABLE_BITS-1:0] prm_cost_table,
 
     // Context points
@@ -19,6 +20,11 @@ module kme_search_issue (
     input  wire [        `KME_CTX_N*6-1:0] pt_abs_x,
     input  wire [        `KME_CTX_N*6-1:0] pt_abs_y,
     input  wire [        `KME_CTX_N*3-1:0] pt_k,
+    input  wire [        `KME_CTX_N*4-1:0] pt_tiles,
+    input  wire [        `KME_CTX_N*2-1:0] pt_quad,
+    input  wire [        `KME_CTX_N*2-1:0] pt_slot,
+    input  wire [        `KME_CTX_N*2-1:0] pt_trow,
+    input  wire [        `KME_CTX_N*2-1:0] pt_tcol,
     output wire [          `KME_CTX_N-1:0] pt_grant,
 
     // Context neighborhood reads
@@ -39,6 +45,15 @@ module kme_search_issue (
     output wire [    2*`KME_TAG_W-1:0] win_rd_tag,
     input  wire [2*`KME_TILE_BITS-1:0] win_rs_tile,
 
+    // Current CTU buffer reads of a tile stream
+    output wire                      cb_valid,
+    input  wire                      cb_ready,
+    output wire [               1:0] cb_slot,
+    output wire [               1:0] cb_trow,
+    output wire [               1:0] cb_tcol,
+    output wire [    `KME_TAG_W-1:0] cb_tag,
+    input  wire [`KME_TILE_BITS-1:0] cb_rs_tile,
+
     // Operand sources
     input wire [`KME_CTX_N*`KME_TILE_BITS-1:0] cur_tile,
     input wire [`KME_CTX_N*`KME_TILE_BITS-1:0] reuse_tile,
@@ -47,6 +62,10 @@ module kme_search_issue (
 
     // SAD array operands
     output wire                      sad_valid,
+    output wire                      sad_first,
+    output wire                      sad_last,
+    output wire                      sad_quad_en,
+    output wire [               1:0] sad_quad,
     output wire [`KME_TILE_BITS-1:0] sad_cur,
     output wire [`KME_TILE_BITS-1:0] sad_ref,
     output wire [   `KME_TILE_N-1:0] sad_mask,
@@ -103,6 +122,12 @@ module kme_search_issue (
   wire [   5:0] pt_abs_x_of[0:N-1];
   wire [   5:0] pt_abs_y_of[0:N-1];
   wire [   2:0] pt_k_of    [0:N-1];
+  wire [   1:0] tiles_x_of [0:N-1];
+  wire [   1:0] tiles_y_of [0:N-1];
+  wire [   1:0] quad_of    [0:N-1];
+  wire [   1:0] slot_of    [0:N-1];
+  wire [   1:0] trow_of    [0:N-1];
+  wire [   1:0] tcol_of    [0:N-1];
   wire [XW-1:0] ld_x_of    [0:N-1];
   wire [YW-1:0] ld_y_of    [0:N-1];
   wire [   1:0] ld_use_of  [0:N-1];
@@ -121,6 +146,12 @@ module kme_search_issue (
       assign pt_abs_x_of[g] = pt_abs_x[g*6+:6];
       assign pt_abs_y_of[g] = pt_abs_y[g*6+:6];
       assign pt_k_of[g]     = pt_k[g*3+:3];
+      assign tiles_x_of[g]  = pt_tiles[g*4+:2];
+      assign tiles_y_of[g]  = pt_tiles[g*4+2+:2];
+      assign quad_of[g]     = pt_quad[g*2+:2];
+      assign slot_of[g]     = pt_slot[g*2+:2];
+      assign trow_of[g]     = pt_trow[g*2+:2];
+      assign tcol_of[g]     = pt_tcol[g*2+:2];
       assign ld_x_of[g]     = ld_x[g*XW+:XW];
       assign ld_y_of[g]     = ld_y[g*YW+:YW];
       assign ld_use_of[g]   = ld_use[g*2+:2];
@@ -139,28 +170,88 @@ module kme_search_issue (
   // ---------------------------------------------------------------------------
   // A window-sourced point goes only in a cycle where its port is ready, so
   // the read transfers in the issue cycle and returns two cycles later.
+  wire             stream = prm_block[1];
+  wire             quad_mode = (prm_block == `KME_BLK_8);
+
   reg     [CW-1:0] issue_first_reg;
-  reg     [CW-1:0] load_first_reg  [0:1];
+  reg     [CW-1:0] load_first_reg                        [0:1];
   reg     [ N-1:0] issue_request;
-  reg     [ N-1:0] load_request    [0:1];
-  reg     [ N-1:0] load_grant      [0:1];
+  reg     [ N-1:0] load_request                          [0:1];
+  reg     [ N-1:0] load_grant                            [0:1];
   reg     [   1:0] issue_port;
   integer          c;
   integer          r;
 
   always @* begin
     for (c = 0; c < N; c = c + 1) begin
-      issue_request[c] = pt_valid[c] && (!pt_win[c] || win_rd_ready[ctx_ref[c]]);
+      issue_request[c] = !stream && pt_valid[c] && (!pt_win[c] || win_rd_ready[ctx_ref[c]]);
     end
   end
 
-  wire [ N-1:0] issue_grant = rr_pick(issue_request, issue_first_reg);
-  wire [CW-1:0] issue_ctx = encode(issue_grant);
-  wire          issue_valid = |issue_grant;
+  wire [N-1:0] point_grant = rr_pick(issue_request, issue_first_reg);
+  wire [CW-1:0] point_ctx = encode(point_grant);
+  wire point_valid = (point_grant != {N{1'b0}});
+
+  // ---------------------------------------------------------------------------
+  // Tile streams of large blocks
+  // ---------------------------------------------------------------------------
+  // One context owns the stream until the last tile of its point has gone,
+  // so tiles of two points never meet in the accumulator. Bubbles come only
+  // from a window port or the current CTU buffer that is not ready. The
+  // owner is chosen a cycle ahead, because the buffer's ready depends on the
+  // slot that the read names.
+  reg owner_valid_reg;
+  reg [CW-1:0] owner_reg;
+  reg [1:0] tile_x_reg;
+  reg [1:0] tile_y_reg;
+
+  wire owner_ref = ctx_ref[owner_reg];
+  wire tile_last_x = (tile_x_reg == tiles_x_of[owner_reg]);
+  wire tile_last_y = (tile_y_reg == tiles_y_of[owner_reg]);
+  wire          stream_go = stream && owner_valid_reg && pt_valid[owner_reg] &&
+                            win_rd_ready[owner_ref] && cb_ready;
+  wire stream_end = stream_go && tile_last_x && tile_last_y;
+  wire [N-1:0] owner_onehot = {{(N - 1) {1'b0}}, 1'b1} << owner_reg;
+  wire [N-1:0] owner_grant = stream_end ? owner_onehot : {N{1'b0}};
+  wire owner_free = !owner_valid_reg || stream_end;
+  wire [N-1:0] owner_request = pt_valid & ~owner_grant;
+  wire [N-1:0] owner_pick = rr_pick(owner_request, issue_first_reg);
+  wire owner_take = stream && owner_free && (owner_request != {N{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      owner_valid_reg <= 1'b0;
+      owner_reg       <= {CW{1'b0}};
+      tile_x_reg      <= 2'd0;
+      tile_y_reg      <= 2'd0;
+    end else begin
+      if (owner_free) owner_valid_reg <= owner_take;
+      if (owner_take) owner_reg <= encode(owner_pick);
+      if (stream_go) begin
+        tile_x_reg <= tile_last_x ? 2'd0 : tile_x_reg + 2'd1;
+        if (tile_last_x) tile_y_reg <= tile_last_y ? 2'd0 : tile_y_reg + 2'd1;
+      end
+    end
+  end
+
+  wire [ N-1:0] issue_grant = stream ? owner_grant : point_grant;
+  wire [CW-1:0] issue_ctx = stream ? owner_reg : point_ctx;
+  wire          issue_valid = stream ? stream_go : point_valid;
+  wire          issue_first = !stream || (tile_x_reg == 2'd0 && tile_y_reg == 2'd0);
+  wire          issue_last_x = !stream || tile_last_x;
+  wire          issue_last_y = !stream || tile_last_y;
+
+  // Stream reads are formed from registers alone and take the window ports
+  // through the last select, so single-tile points keep their read path.
+  wire [XW-1:0] stream_x = pt_x_of[owner_reg] + {{(XW - 6) {1'b0}}, tile_x_reg, 4'd0};
+  wire [YW-1:0] stream_y = pt_y_of[owner_reg] + {{(YW - 6) {1'b0}}, tile_y_reg, 4'd0};
+  wire [   1:0] stream_use = {stream_x[3:0] != 4'd0, 1'b1};
+  wire [   1:0] stream_port = {stream_go && owner_ref, stream_go && !owner_ref};
+  wire [TW-1:0] stream_tag = {{(TW - CW) {1'b0}}, owner_reg};
 
   always @* begin
     for (r = 0; r < 2; r = r + 1) begin
-      issue_port[r] = issue_valid && pt_win[issue_ctx] && (ctx_ref[issue_ctx] == r[0]);
+      issue_port[r] = point_valid && pt_win[point_ctx] && (ctx_ref[point_ctx] == r[0]);
       for (c = 0; c < N; c = c + 1) begin
         load_request[r][c] = ld_valid[c] && (ctx_ref[c] == r[0]) && win_rd_ready[r] && !issue_port[r];
       end
@@ -174,7 +265,8 @@ module kme_search_issue (
       load_first_reg[0] <= {CW{1'b0}};
       load_first_reg[1] <= {CW{1'b0}};
     end else begin
-      if (issue_valid) issue_first_reg <= issue_ctx + 1'b1;
+      if (point_valid) issue_first_reg <= point_ctx + 1'b1;
+      if (owner_take) issue_first_reg <= encode(owner_pick) + 1'b1;
       for (r = 0; r < 2; r = r + 1) begin
         if (|load_grant[r]) load_first_reg[r] <= encode(load_grant[r]) + 1'b1;
       end
@@ -184,12 +276,18 @@ module kme_search_issue (
   assign pt_grant = issue_grant;
   assign ld_grant = load_grant[0] | load_grant[1];
 
+  assign cb_valid = stream_go;
+  assign cb_slot  = slot_of[owner_reg];
+  assign cb_trow  = trow_of[owner_reg] + tile_y_reg;
+  assign cb_tcol  = tcol_of[owner_reg] + tile_x_reg;
+  assign cb_tag   = stream_tag;
+
   // ---------------------------------------------------------------------------
   // Window read ports
   // ---------------------------------------------------------------------------
   wire [CW-1:0] load_ctx_0 = encode(load_grant[0]);
   wire [CW-1:0] load_ctx_1 = encode(load_grant[1]);
-  wire [TW-1:0] issue_tag = {{(TW - CW) {1'b0}}, issue_ctx};
+  wire [TW-1:0] issue_tag = {{(TW - CW) {1'b0}}, point_ctx};
   wire [TW-1:0] load_tag_0 = {
     {(TW - CW - 3) {1'b0}}, ld_qy[load_ctx_0], ld_qx[load_ctx_0], 1'b1, load_ctx_0
   };
@@ -197,15 +295,28 @@ module kme_search_issue (
     {(TW - CW - 3) {1'b0}}, ld_qy[load_ctx_1], ld_qx[load_ctx_1], 1'b1, load_ctx_1
   };
 
-  assign win_rd_valid = {issue_port[1] || (|load_grant[1]), issue_port[0] || (|load_grant[0])};
-  assign win_rd_x[0+:XW] = issue_port[0] ? pt_x_of[issue_ctx] : ld_x_of[load_ctx_0];
-  assign win_rd_x[XW+:XW] = issue_port[1] ? pt_x_of[issue_ctx] : ld_x_of[load_ctx_1];
-  assign win_rd_y[0+:YW] = issue_port[0] ? pt_y_of[issue_ctx] : ld_y_of[load_ctx_0];
-  assign win_rd_y[YW+:YW] = issue_port[1] ? pt_y_of[issue_ctx] : ld_y_of[load_ctx_1];
-  assign win_rd_use[1:0] = issue_port[0] ? pt_use_of[issue_ctx] : ld_use_of[load_ctx_0];
-  assign win_rd_use[3:2] = issue_port[1] ? pt_use_of[issue_ctx] : ld_use_of[load_ctx_1];
-  assign win_rd_tag[0+:TW] = issue_port[0] ? issue_tag : load_tag_0;
-  assign win_rd_tag[TW+:TW] = issue_port[1] ? issue_tag : load_tag_1;
+  wire [1:0] point_rd_valid = {
+    issue_port[1] || (|load_grant[1]), issue_port[0] || (|load_grant[0])
+  };
+  wire [2*XW-1:0] point_rd_x;
+  wire [2*YW-1:0] point_rd_y;
+  wire [3:0] point_rd_use;
+  wire [2*TW-1:0] point_rd_tag;
+
+  assign point_rd_x[0+:XW]    = issue_port[0] ? pt_x_of[point_ctx] : ld_x_of[load_ctx_0];
+  assign point_rd_x[XW+:XW]   = issue_port[1] ? pt_x_of[point_ctx] : ld_x_of[load_ctx_1];
+  assign point_rd_y[0+:YW]    = issue_port[0] ? pt_y_of[point_ctx] : ld_y_of[load_ctx_0];
+  assign point_rd_y[YW+:YW]   = issue_port[1] ? pt_y_of[point_ctx] : ld_y_of[load_ctx_1];
+  assign point_rd_use[1:0]    = issue_port[0] ? pt_use_of[point_ctx] : ld_use_of[load_ctx_0];
+  assign point_rd_use[3:2]    = issue_port[1] ? pt_use_of[point_ctx] : ld_use_of[load_ctx_1];
+  assign point_rd_tag[0+:TW]  = issue_port[0] ? issue_tag : load_tag_0;
+  assign point_rd_tag[TW+:TW] = issue_port[1] ? issue_tag : load_tag_1;
+
+  assign win_rd_valid         = stream ? stream_port : point_rd_valid;
+  assign win_rd_x             = stream ? {stream_x, stream_x} : point_rd_x;
+  assign win_rd_y             = stream ? {stream_y, stream_y} : point_rd_y;
+  assign win_rd_use           = stream ? {stream_use, stream_use} : point_rd_use;
+  assign win_rd_tag           = stream ? {stream_tag, stream_tag} : point_rd_tag;
 
   // ---------------------------------------------------------------------------
   // Operand pipeline
@@ -220,11 +331,18 @@ module kme_search_issue (
   reg  [            5:0] s1_abs_x_reg;
   reg  [            5:0] s1_abs_y_reg;
   reg  [            2:0] s1_k_reg;
+  reg                    s1_first_reg;
+  reg                    s1_last_x_reg;
+  reg                    s1_last_y_reg;
+  reg  [            1:0] s1_quad_reg;
   reg                    s2_valid_reg;
   reg  [         CW-1:0] s2_ctx_reg;
   reg                    s2_win_reg;
   reg                    s2_ref_reg;
   reg  [            2:0] s2_k_reg;
+  reg                    s2_first_reg;
+  reg                    s2_last_reg;
+  reg  [            1:0] s2_quad_reg;
   reg  [`KME_TILE_N-1:0] s2_mask_reg;
   wire [`KME_TILE_N-1:0] s1_mask;
 
@@ -238,24 +356,35 @@ module kme_search_issue (
     end
   end
 
+  // Only the last tile column and row of a block can reach past the picture
+  wire [15:0] s1_cols = s1_last_x_reg ? cols_of[s1_ctx_reg] : 16'hFFFF;
+  wire [15:0] s1_rows = s1_last_y_reg ? rows_of[s1_ctx_reg] : 16'hFFFF;
+
   generate
     for (g = 0; g < `KME_TILE_N; g = g + 1) begin : g_mask
-      assign s1_mask[g] = rows_of[s1_ctx_reg][g/`KME_TILE_DIM] && cols_of[s1_ctx_reg][g%`KME_TILE_DIM];
+      assign s1_mask[g] = s1_rows[g/`KME_TILE_DIM] && s1_cols[g%`KME_TILE_DIM];
     end
   endgenerate
 
   always @(posedge clk) begin
-    s1_ctx_reg   <= issue_ctx;
-    s1_win_reg   <= pt_win[issue_ctx];
-    s1_ref_reg   <= ctx_ref[issue_ctx];
-    s1_abs_x_reg <= pt_abs_x_of[issue_ctx];
-    s1_abs_y_reg <= pt_abs_y_of[issue_ctx];
-    s1_k_reg     <= pt_k_of[issue_ctx];
-    s2_ctx_reg   <= s1_ctx_reg;
-    s2_win_reg   <= s1_win_reg;
-    s2_ref_reg   <= s1_ref_reg;
-    s2_k_reg     <= s1_k_reg;
-    s2_mask_reg  <= s1_mask;
+    s1_ctx_reg    <= issue_ctx;
+    s1_win_reg    <= pt_win[issue_ctx];
+    s1_ref_reg    <= ctx_ref[issue_ctx];
+    s1_abs_x_reg  <= pt_abs_x_of[issue_ctx];
+    s1_abs_y_reg  <= pt_abs_y_of[issue_ctx];
+    s1_k_reg      <= pt_k_of[issue_ctx];
+    s1_first_reg  <= issue_first;
+    s1_last_x_reg <= issue_last_x;
+    s1_last_y_reg <= issue_last_y;
+    s1_quad_reg   <= quad_of[issue_ctx];
+    s2_ctx_reg    <= s1_ctx_reg;
+    s2_win_reg    <= s1_win_reg;
+    s2_ref_reg    <= s1_ref_reg;
+    s2_k_reg      <= s1_k_reg;
+    s2_first_reg  <= s1_first_reg;
+    s2_last_reg   <= s1_last_x_reg && s1_last_y_reg;
+    s2_quad_reg   <= s1_quad_reg;
+    s2_mask_reg   <= s1_mask;
   end
 
   kme_search_vcost u_vcost (
@@ -266,10 +395,14 @@ module kme_search_issue (
       .out_vcost     (sad_vcost)
   );
 
-  assign sad_valid = s2_valid_reg;
-  assign sad_cur   = cur_of[s2_ctx_reg];
-  assign sad_ref   = s2_win_reg ? win_tile_of[s2_ref_reg] : reuse_of[s2_ctx_reg];
-  assign sad_mask  = s2_mask_reg;
-  assign sad_tag   = {{(TW - CW - 3) {1'b0}}, s2_k_reg, s2_ctx_reg};
+  assign sad_valid   = s2_valid_reg;
+  assign sad_first   = s2_first_reg;
+  assign sad_last    = s2_last_reg;
+  assign sad_quad_en = quad_mode;
+  assign sad_quad    = s2_quad_reg;
+  assign sad_cur     = stream ? cb_rs_tile : cur_of[s2_ctx_reg];
+  assign sad_ref     = s2_win_reg ? win_tile_of[s2_ref_reg] : reuse_of[s2_ctx_reg];
+  assign sad_mask    = s2_mask_reg;
+  assign sad_tag     = {{(TW - CW - 3) {1'b0}}, s2_k_reg, s2_ctx_reg};
 
 endmodule

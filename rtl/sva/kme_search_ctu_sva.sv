@@ -58,7 +58,7 @@ module kme_search_ctu_sva (
 
   a_res_ctu_records :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
-    res_ctu_valid |-> res_ctu_nrec != '0 && res_ctu_nrec <= 32);
+    res_ctu_valid |-> res_ctu_nrec != '0 && res_ctu_nrec <= 128);
 
   a_pctu_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)

@@ -7,6 +7,7 @@ module kme_search_ctx_sva (
     input logic       clk,
     input logic       rst_n,
     input logic       job_clear,
+    input logic [1:0] prm_block,
     input logic [2:0] st_reg,
     input logic       dsp_valid,
     input logic       cbq_valid,
@@ -88,6 +89,11 @@ module kme_search_ctx_sva (
 
   a_tile_expected :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear) ld_ret |-> ld_out_reg != 3'd0);
+
+  // Large blocks stream every point from the window
+  a_stream_no_reuse :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+    prm_block[1] |-> !ld_valid && !sh_valid_reg);
 
   a_decide_with_best :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) st_reg == ST_DECIDE |-> best_valid_reg);

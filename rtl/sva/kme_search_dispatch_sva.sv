@@ -4,28 +4,29 @@
 `include "kme_defs.vh"
 
 module kme_search_dispatch_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       job_clear,
-    input logic       job_stop,
-    input logic       prm_two_ref,
-    input logic       prm_spatial,
-    input logic [1:0] ctu_start,
-    input logic [1:0] ctu_open,
-    input logic [1:0] ctu_chain,
-    input logic [5:0] ctu_cols,
-    input logic [5:0] ctu_rows,
-    input logic       dsp_valid,
-    input logic       dsp_take,
-    input logic       dsp_half,
-    input logic [1:0] dsp_trow,
-    input logic [1:0] dsp_tcol,
-    input logic       dsp_ref,
-    input logic       fin_valid,
-    input logic       fin_half,
-    input logic [1:0] fin_trow,
-    input logic [1:0] fin_tcol,
-    input logic       fin_ref
+    input logic        clk,
+    input logic        rst_n,
+    input logic        job_clear,
+    input logic        job_stop,
+    input logic [ 1:0] prm_block,
+    input logic        prm_two_ref,
+    input logic        prm_spatial,
+    input logic [ 1:0] ctu_start,
+    input logic [ 1:0] ctu_open,
+    input logic [ 1:0] ctu_chain,
+    input logic [ 7:0] ctu_cols,
+    input logic [ 7:0] ctu_rows,
+    input logic        dsp_valid,
+    input logic        dsp_take,
+    input logic        dsp_half,
+    input logic [11:0] dsp_block_x,
+    input logic [11:0] dsp_block_y,
+    input logic        dsp_ref,
+    input logic        fin_valid,
+    input logic        fin_half,
+    input logic [ 2:0] fin_brow,
+    input logic [ 2:0] fin_bcol,
+    input logic        fin_ref
 );
 
   // Properties that span a clock edge skip the first cycle after reset,
@@ -36,8 +37,8 @@ module kme_search_dispatch_sva (
   // ---------------------------------------------------------------------------
   // Shadow of dispatched and reported searches, by block and reference
   // ---------------------------------------------------------------------------
-  bit         sent              [2] [4][4][2];
-  bit         reported          [2] [4][4][2];
+  bit         sent              [2] [8][8][2];
+  bit         reported          [2] [8][8][2];
   bit         used              [2];
   bit         two_ref           [2];
   bit         starting          [2];
@@ -52,13 +53,17 @@ module kme_search_dispatch_sva (
   logic       take_first;
   logic       take_inside;
   logic       report_expected;
+  int         block_shift;
+  int         last_col;
+  int         dsp_brow;
+  int         dsp_bcol;
 
   function automatic int cols_of(int h);
-    return (h != 0) ? int'(ctu_cols[5:3]) : int'(ctu_cols[2:0]);
+    return (h != 0) ? int'(ctu_cols[7:4]) : int'(ctu_cols[3:0]);
   endfunction
 
   function automatic int rows_of(int h);
-    return (h != 0) ? int'(ctu_rows[5:3]) : int'(ctu_rows[2:0]);
+    return (h != 0) ? int'(ctu_rows[7:4]) : int'(ctu_rows[3:0]);
   endfunction
 
   always @(posedge clk) begin
@@ -84,8 +89,8 @@ module kme_search_dispatch_sva (
           two_ref[h]  <= prm_two_ref;
         end
       end
-      if (dsp_take) sent[dsp_half][dsp_trow][dsp_tcol][dsp_ref] <= 1'b1;
-      if (fin_valid) reported[fin_half][fin_trow][fin_tcol][fin_ref] <= 1'b1;
+      if (dsp_take) sent[dsp_half][dsp_brow][dsp_bcol][dsp_ref] <= 1'b1;
+      if (fin_valid) reported[fin_half][fin_brow][fin_bcol][fin_ref] <= 1'b1;
     end
   end
 
@@ -95,9 +100,9 @@ module kme_search_dispatch_sva (
   function automatic bit neighbors_reported(int h, int trow, int tcol, int r);
     bit ok = 1'b1;
     if (tcol > 0) ok &= reported[h][trow][tcol-1][r];
-    else if (ctu_chain[h]) ok &= reported[1-h][trow][3][r];
+    else if (ctu_chain[h]) ok &= reported[1-h][trow][last_col][r];
     if (trow > 0) ok &= reported[h][trow-1][tcol][r];
-    if (trow > 0 && tcol < 3 && tcol + 1 < cols_of(h)) ok &= reported[h][trow-1][tcol+1][r];
+    if (trow > 0 && tcol < last_col && tcol + 1 < cols_of(h)) ok &= reported[h][trow-1][tcol+1][r];
     return ok;
   endfunction
 
@@ -133,14 +138,25 @@ module kme_search_dispatch_sva (
     fin_valid |-> report_expected);
 
   always_comb begin
+    block_shift = 3 + int'(prm_block);
+    last_col = (64 >> block_shift) - 1;
+    dsp_brow = int'(dsp_block_y[5:0]) >> block_shift;
+    dsp_bcol = int'(dsp_block_x[5:0]) >> block_shift;
     for (int h = 0; h < 2; h++) complete[h] = all_dispatched(h);
-    take_neighbors_ok = neighbors_reported(dsp_half, dsp_trow, dsp_tcol, dsp_ref);
-    take_first = !sent[dsp_half][dsp_trow][dsp_tcol][dsp_ref];
-    take_inside = int'(dsp_tcol) < cols_of(dsp_half) && int'(dsp_trow) < rows_of(dsp_half) &&
+    take_neighbors_ok = neighbors_reported(dsp_half, dsp_brow, dsp_bcol, dsp_ref);
+    take_first = !sent[dsp_half][dsp_brow][dsp_bcol][dsp_ref];
+    take_inside = dsp_bcol < cols_of(dsp_half) && dsp_brow < rows_of(dsp_half) &&
         (prm_two_ref || !dsp_ref);
-    report_expected = sent[fin_half][fin_trow][fin_tcol][fin_ref] &&
-        !reported[fin_half][fin_trow][fin_tcol][fin_ref];
+    report_expected = sent[fin_half][fin_brow][fin_bcol][fin_ref] &&
+        !reported[fin_half][fin_brow][fin_bcol][fin_ref];
   end
+
+  // An offer once made is held with its payload until the transfer
+  a_offer_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
+    dsp_valid && !dsp_take |=> job_stop || (dsp_valid && $stable(
+      {dsp_half, dsp_block_x, dsp_block_y, dsp_ref}
+  )));
 
   for (genvar h = 0; h < 2; h++) begin : g_half
     a_none_lost :

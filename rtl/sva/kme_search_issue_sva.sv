@@ -14,7 +14,16 @@ module kme_search_issue_sva (
     input logic [`KME_CTX_N-1:0] load_grant_0,
     input logic [`KME_CTX_N-1:0] load_grant_1,
     input logic [           1:0] win_rd_ready,
-    input logic [           1:0] win_rd_valid
+    input logic [           1:0] win_rd_valid,
+    input logic                  stream,
+    input logic                  owner_valid_reg,
+    input logic [`KME_CTX_W-1:0] owner_reg,
+    input logic                  issue_valid,
+    input logic [`KME_CTX_W-1:0] issue_ctx,
+    input logic                  issue_first,
+    input logic                  stream_end,
+    input logic                  cb_valid,
+    input logic                  cb_ready
 );
 
   // Properties that span a clock edge skip the first cycle after reset,
@@ -44,18 +53,56 @@ module kme_search_issue_sva (
   a_port_ready :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) (win_rd_valid & ~win_rd_ready) == 2'b00);
 
+  a_cb_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) cb_valid |-> cb_ready);
+
+  // ---------------------------------------------------------------------------
+  // Tile streams
+  // ---------------------------------------------------------------------------
+  // Between the first and the last tile of a point only its owner issues,
+  // and the owner changes only after the last tile.
+  logic                  open_reg;
+  logic [`KME_CTX_W-1:0] open_ctx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) open_reg <= 1'b0;
+    else if (issue_valid) open_reg <= stream && !stream_end;
+    if (issue_valid) open_ctx_reg <= issue_ctx;
+  end
+
+  a_stream_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+    issue_valid && open_reg |-> issue_ctx == open_ctx_reg && !issue_first);
+
+  a_stream_owner_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+    open_reg |-> owner_valid_reg && owner_reg == open_ctx_reg);
+
+  a_stream_grant_last :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+    stream |-> (pt_grant != '0) == stream_end);
+
 endmodule
 
 bind kme_search_issue kme_search_issue_sva u_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .pt_valid    (pt_valid),
-    .pt_grant    (pt_grant),
-    .ld_valid    (ld_valid),
-    .ld_grant    (ld_grant),
-    .issue_port  (issue_port),
-    .load_grant_0(load_grant[0]),
-    .load_grant_1(load_grant[1]),
-    .win_rd_ready(win_rd_ready),
-    .win_rd_valid(win_rd_valid)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pt_valid       (pt_valid),
+    .pt_grant       (pt_grant),
+    .ld_valid       (ld_valid),
+    .ld_grant       (ld_grant),
+    .issue_port     (issue_port),
+    .load_grant_0   (load_grant[0]),
+    .load_grant_1   (load_grant[1]),
+    .win_rd_ready   (win_rd_ready),
+    .win_rd_valid   (win_rd_valid),
+    .stream         (stream),
+    .owner_valid_reg(owner_valid_reg),
+    .owner_reg      (owner_reg),
+    .issue_valid    (issue_valid),
+    .issue_ctx      (issue_ctx),
+    .issue_first    (issue_first),
+    .stream_end     (stream_end),
+    .cb_valid       (cb_valid),
+    .cb_ready       (cb_ready)
 );

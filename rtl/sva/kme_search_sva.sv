@@ -68,6 +68,8 @@ module kme_search_sva (
     input logic [   `KME_CTX_N-1:0] fin_grant,
     input logic [`KME_CTX_N*12-1:0] fin_block_y,
     input logic                     sad_in_valid,
+    input logic                     sad_in_first,
+    input logic                     sad_in_last,
     input logic [   `KME_TAG_W-1:0] sad_in_tag,
     input logic                     sad_out_valid,
     input logic [   `KME_TAG_W-1:0] sad_out_tag
@@ -184,13 +186,35 @@ module kme_search_sva (
   a_issue_one :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) $onehot0(pt_grant));
 
-  // A grant in the cycle that reset is sampled never reaches the array
+  // A grant in the cycle that reset is sampled never reaches the array. The
+  // grant of a streamed point comes with its last tile.
   a_operands_two_cycles :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) sad_in_valid == ($past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+    (sad_in_valid && sad_in_last) == ($past(
       pt_grant != '0 && rst_n, 2
   ) && $past(
       rst_n, 1
   )));
+
+  // ---------------------------------------------------------------------------
+  // Tiles of one point stay together in the accumulator
+  // ---------------------------------------------------------------------------
+  logic                  stream_open;
+  logic [`KME_TAG_W-1:0] stream_tag;
+
+  always @(posedge clk) begin
+    if (!rst_n) stream_open <= 1'b0;
+    else if (sad_in_valid) stream_open <= !sad_in_last;
+    if (sad_in_valid && sad_in_first) stream_tag <= sad_in_tag;
+  end
+
+  a_stream_first :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+    sad_in_valid |-> sad_in_first == !stream_open);
+
+  a_stream_same_point :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+    sad_in_valid && stream_open |-> sad_in_tag == stream_tag);
 
   for (genvar c = 0; c < N; c++) begin : g_loop
     a_result_returns :

@@ -14,14 +14,15 @@ module tb_dispatch;
   logic                        rst_n;
   logic                        job_clear;
   logic                        job_stop;
+  logic [                 1:0] prm_block;
   logic                        prm_two_ref;
   logic                        prm_spatial;
   logic [                 1:0] ctu_start;
   logic [                 1:0] ctu_open;
   logic [                 1:0] ctu_chain;
   logic                        ctu_head;
-  logic [                 5:0] ctu_cols;
-  logic [                 5:0] ctu_rows;
+  logic [                 7:0] ctu_cols;
+  logic [                 7:0] ctu_rows;
   logic [2*`KME_CTU_IDX_W-1:0] ctu_col;
   logic [2*`KME_CTU_IDX_W-1:0] ctu_row;
   logic [                 3:0] ctu_slot;
@@ -33,12 +34,10 @@ module tb_dispatch;
   logic [  `KME_REC_IDX_W-1:0] dsp_index;
   logic                        dsp_half;
   logic [                 1:0] dsp_slot;
-  logic [                 1:0] dsp_trow;
-  logic [                 1:0] dsp_tcol;
   logic                        fin_valid;
   logic                        fin_half;
-  logic [                 1:0] fin_trow;
-  logic [                 1:0] fin_tcol;
+  logic [                 2:0] fin_brow;
+  logic [                 2:0] fin_bcol;
   logic                        fin_ref;
   logic [                 1:0] all_sent;
   logic [                 1:0] quiet;
@@ -51,6 +50,7 @@ module tb_dispatch;
       .rst_n      (rst_n),
       .job_clear  (job_clear),
       .job_stop   (job_stop),
+      .prm_block  (prm_block),
       .prm_two_ref(prm_two_ref),
       .prm_spatial(prm_spatial),
       .ctu_start  (ctu_start),
@@ -70,12 +70,10 @@ module tb_dispatch;
       .dsp_index  (dsp_index),
       .dsp_half   (dsp_half),
       .dsp_slot   (dsp_slot),
-      .dsp_trow   (dsp_trow),
-      .dsp_tcol   (dsp_tcol),
       .fin_valid  (fin_valid),
       .fin_half   (fin_half),
-      .fin_trow   (fin_trow),
-      .fin_tcol   (fin_tcol),
+      .fin_brow   (fin_brow),
+      .fin_bcol   (fin_bcol),
       .fin_ref    (fin_ref),
       .all_sent   (all_sent),
       .quiet      (quiet)
@@ -122,7 +120,9 @@ module tb_dispatch;
   int rows;
   int nctu;
   int bcols;
+  int brows;
   int nref;
+  int N = 16;
 
   // Pressure, percent of cycles
   int take_pct;
@@ -145,6 +145,13 @@ module tb_dispatch;
   int due_ref          [$ ];
   int due_cycle        [$ ];
 
+  // The pick register of the design, modelled one cycle behind the
+  // earliest ready search
+  bit model_valid;
+  int model_pick       [5 ];
+  bit last_any;
+  int last_pick        [5 ];
+
   // Coverage
   int cover_reorder;
   int cover_tail_first;
@@ -153,16 +160,16 @@ module tb_dispatch;
 
   function automatic int ctu_cols_of(int k);
     int rem = W - 64 * (k % cols);
-    return (rem >= 64) ? 4 : (rem + 15) / 16;
+    return (rem >= 64) ? 64 / N : (rem + N - 1) / N;
   endfunction
 
   function automatic int ctu_rows_of(int k);
     int rem = H - 64 * (k / cols);
-    return (rem >= 64) ? 4 : (rem + 15) / 16;
+    return (rem >= 64) ? 64 / N : (rem + N - 1) / N;
   endfunction
 
   function automatic int block_of(int bx, int by);
-    return (by / 16) * bcols + bx / 16;
+    return (by / N) * bcols + bx / N;
   endfunction
 
   function automatic bit reported_before(int r, int bx, int by, int c);
@@ -175,10 +182,10 @@ module tb_dispatch;
   // ---------------------------------------------------------------------------
   function automatic bit predictors_reported(int r, int bx, int by, int c);
     bit ok = 1;
-    if (bx > 0) ok &= reported_before(r, bx - 16, by, c);
-    if (by > 0) ok &= reported_before(r, bx, by - 16, c);
-    if (by > 0 && bx + 16 < W && !((bx + 16) % 64 == 0 && by % 64 != 0))
-      ok &= reported_before(r, bx + 16, by - 16, c);
+    if (bx > 0) ok &= reported_before(r, bx - N, by, c);
+    if (by > 0) ok &= reported_before(r, bx, by - N, c);
+    if (by > 0 && bx + N < W && !((bx + N) % 64 == 0 && by % 64 != 0))
+      ok &= reported_before(r, bx + N, by - N, c);
     return ok;
   endfunction
 
@@ -193,8 +200,8 @@ module tb_dispatch;
       for (int index = 0; index < nc * nr * nref; index++) begin
         int block = index / nref;
         int r = index % nref;
-        int bx = 64 * (k % cols) + 16 * (block % nc);
-        int by = 64 * (k / cols) + 16 * (block / nc);
+        int bx = 64 * (k % cols) + N * (block % nc);
+        int by = 64 * (k / cols) + N * (block / nc);
         if (sent_cycle[r][block_of(bx, by)] >= 0) continue;
         if (SPATIAL != 0 && !predictors_reported(r, bx, by, c)) continue;
         k_out     = k;
@@ -212,7 +219,7 @@ module tb_dispatch;
     for (int i = 0; i < ctu_rows_of(k); i++)
     for (int j = 0; j < ctu_cols_of(k); j++)
     for (int r = 0; r < nref; r++)
-    if (sent_cycle[r][block_of(64*(k%cols)+16*j, 64*(k/cols)+16*i)] < 0) return 0;
+    if (sent_cycle[r][block_of(64*(k%cols)+N*j, 64*(k/cols)+N*i)] < 0) return 0;
     return 1;
   endfunction
 
@@ -220,7 +227,7 @@ module tb_dispatch;
     for (int i = 0; i < ctu_rows_of(k); i++)
     for (int j = 0; j < ctu_cols_of(k); j++)
     for (int r = 0; r < nref; r++) begin
-      int b = block_of(64 * (k % cols) + 16 * j, 64 * (k / cols) + 16 * i);
+      int b = block_of(64 * (k % cols) + N * j, 64 * (k / cols) + N * i);
       if (sent_cycle[r][b] >= 0 && !(report_cycle[r][b] >= 0 && report_cycle[r][b] < c)) return 0;
     end
     return 1;
@@ -251,14 +258,18 @@ module tb_dispatch;
 
   task automatic check_cycle(int c);
     int k, bx, by, r, index;
-    bit any = expected_pick(c, k, bx, by, r, index);
+    bit any;
 
-    if (dsp_valid !== (any && !stopped))
-      fail($sformatf("dsp_valid %b, expected %b", dsp_valid, any && !stopped));
-    if (any && !stopped && dsp_valid) begin
+    if (dsp_valid !== (model_valid && !stopped))
+      fail($sformatf("dsp_valid %b, expected %b", dsp_valid, model_valid && !stopped));
+    if (model_valid && !stopped && dsp_valid) begin
+      k     = model_pick[0];
+      bx    = model_pick[1];
+      by    = model_pick[2];
+      r     = model_pick[3];
+      index = model_pick[4];
       if (int'(dsp_block_x) != bx || int'(dsp_block_y) != by || int'(dsp_ref) != r ||
-          int'(dsp_index) != index || int'(dsp_half) != k % 2 || int'(dsp_slot) != k % 4 ||
-          int'(dsp_trow) != (by % 64) / 16 || int'(dsp_tcol) != (bx % 64) / 16)
+          int'(dsp_index) != index || int'(dsp_half) != k % 2 || int'(dsp_slot) != k % 4)
         fail($sformatf(
              "picked (%0d, %0d) ref %0d index %0d half %0d slot %0d, expected (%0d, %0d) ref %0d index %0d of CTU %0d",
              dsp_block_x,
@@ -287,6 +298,8 @@ module tb_dispatch;
     if (dsp_take) begin
       int b = block_of(dsp_block_x, dsp_block_y);
       int rr = dsp_ref;
+      k     = model_pick[0];
+      index = model_pick[4];
       if (sent_cycle[rr][b] >= 0)
         fail($sformatf("block (%0d, %0d) ref %0d dispatched twice", dsp_block_x, dsp_block_y, rr));
       sent_cycle[rr][b] = c;
@@ -297,10 +310,10 @@ module tb_dispatch;
         for (int i = 0; i < ctu_rows_of(n) * ctu_cols_of(n) * nref; i++) begin
           int blk = i / nref;
           int bb = block_of(
-              64 * (n % cols) + 16 * (blk % ctu_cols_of(
+              64 * (n % cols) + N * (blk % ctu_cols_of(
                   n
               )),
-              64 * (n / cols) + 16 * (blk / ctu_cols_of(
+              64 * (n / cols) + N * (blk / ctu_cols_of(
                   n))
           );
           if ((n < k || i < index) && sent_cycle[i%nref][bb] < 0) begin
@@ -315,7 +328,19 @@ module tb_dispatch;
       due_ref.push_back(rr);
       due_cycle.push_back(c + between(1, report_delay));
     end
-    if (any && !stopped && !take_enable) cover_blocked++;
+    if (dsp_valid && !take_enable) cover_blocked++;
+
+    // The pick register loads only while empty, from the ready vector of the
+    // cycle before
+    any = expected_pick(c, k, bx, by, r, index);
+    if (model_valid) begin
+      model_valid = !dsp_take;
+    end else begin
+      model_valid = last_any;
+      model_pick  = last_pick;
+    end
+    last_any  = any;
+    last_pick = '{k, bx, by, r, index};
   endtask
 
   task automatic drive_cycle();
@@ -334,13 +359,13 @@ module tb_dispatch;
     if (pick >= 0) begin
       int b = due_block[pick];
       int r = due_ref[pick];
-      int bx = 16 * (b % bcols);
-      int by = 16 * (b / bcols);
+      int bx = N * (b % bcols);
+      int by = N * (b / bcols);
       int k = (by / 64) * cols + bx / 64;
       fin_valid <= 1'b1;
       fin_half  <= 1'(k % 2);
-      fin_trow  <= 2'((by % 64) / 16);
-      fin_tcol  <= 2'((bx % 64) / 16);
+      fin_brow  <= 3'((by % 64) / N);
+      fin_bcol  <= 3'((bx % 64) / N);
       fin_ref   <= 1'(r);
       report_cycle[r][b] = cycle;
       due_block.delete(pick);
@@ -362,8 +387,8 @@ module tb_dispatch;
       int h = k % 2;
       ctu_start[h] <= 1'b1;
       start_cycle[h] = 1;
-      ctu_cols[3*h+:3] <= 3'(ctu_cols_of(k));
-      ctu_rows[3*h+:3] <= 3'(ctu_rows_of(k));
+      ctu_cols[4*h+:4] <= 4'(ctu_cols_of(k));
+      ctu_rows[4*h+:4] <= 4'(ctu_rows_of(k));
       ctu_col[6*h+:6]  <= 6'(k % cols);
       ctu_row[6*h+:6]  <= 6'(k / cols);
       ctu_slot[2*h+:2] <= 2'(k % 4);
@@ -401,26 +426,29 @@ module tb_dispatch;
   // ---------------------------------------------------------------------------
   task automatic run_job(string name, int w, int h, int two_ref, int spatial, int stop_after);
     int limit;
-    W          = w;
-    H          = h;
-    TWO_REF    = two_ref;
-    SPATIAL    = spatial;
-    nref       = two_ref + 1;
-    cols       = (W + 63) / 64;
-    rows       = (H + 63) / 64;
-    nctu       = cols * rows;
-    bcols      = (W + 15) / 16;
-    head_k     = 0;
-    next_k     = 0;
-    stopped    = 0;
-    stop_at    = stop_after;
-    open_at    = new[nctu];
-    opened     = new[nctu];
-    sent_count = new[nctu];
+    W           = w;
+    H           = h;
+    TWO_REF     = two_ref;
+    SPATIAL     = spatial;
+    nref        = two_ref + 1;
+    cols        = (W + 63) / 64;
+    rows        = (H + 63) / 64;
+    nctu        = cols * rows;
+    bcols       = (W + N - 1) / N;
+    brows       = (H + N - 1) / N;
+    head_k      = 0;
+    model_valid = 0;
+    last_any    = 0;
+    next_k      = 0;
+    stopped     = 0;
+    stop_at     = stop_after;
+    open_at     = new[nctu];
+    opened      = new[nctu];
+    sent_count  = new[nctu];
     for (int r = 0; r < 2; r++) begin
-      sent_cycle[r]   = new[bcols * ((H + 15) / 16)];
-      report_cycle[r] = new[bcols * ((H + 15) / 16)];
-      for (int i = 0; i < bcols * ((H + 15) / 16); i++) begin
+      sent_cycle[r]   = new[bcols * brows];
+      report_cycle[r] = new[bcols * brows];
+      for (int i = 0; i < bcols * brows; i++) begin
         sent_cycle[r][i]   = -1;
         report_cycle[r][i] = -1;
       end
@@ -439,7 +467,7 @@ module tb_dispatch;
     cycle   = 0;
     running = 1;
 
-    limit   = 2000 + nctu * 32 * (report_delay + 20);
+    limit   = 2000 + nctu * (64 / N) * (64 / N) * 2 * (report_delay + 20);
     while (head_k < nctu) begin
       @(posedge clk);
       if (stopped && head_k == next_k && due_cycle.size() == 0) break;
@@ -453,13 +481,13 @@ module tb_dispatch;
     @(posedge clk);
     if (stop_after < 0) begin
       for (int r = 0; r < nref; r++)
-      for (int i = 0; i < bcols * ((H + 15) / 16); i++) begin
-        if (16 * (i % bcols) < W && sent_cycle[r][i] < 0)
+      for (int i = 0; i < bcols * brows; i++) begin
+        if (sent_cycle[r][i] < 0)
           fail($sformatf("%s: block %0d ref %0d never dispatched", name, i, r));
       end
     end
-    $display("[%0d] %s: %0dx%0d refs %0d spatial %0d: %0d CTUs, %0d cycles", cycle, name, W, H,
-             nref, SPATIAL, head_k, cycle);
+    $display("[%0d] %s: %0dx%0d block %0d refs %0d spatial %0d: %0d CTUs, %0d cycles", cycle, name,
+             W, H, N, nref, SPATIAL, head_k, cycle);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -480,10 +508,14 @@ module tb_dispatch;
     string scenario;
     int    seed;
     int    jobs;
+    int    block;
 
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 8;
+    if (!$value$plusargs("block=%d", block)) block = 1;
+    N         = 8 << block;
+    prm_block = 2'(block);
     rng_state = seed * 32'h9E37_79B9 + 32'h7F4A_7C15;
     if (rng_state == 0) rng_state = 1;
 
@@ -501,8 +533,8 @@ module tb_dispatch;
     ctu_row     = '0;
     ctu_slot    = '0;
     fin_half    = 1'b0;
-    fin_trow    = 2'd0;
-    fin_tcol    = 2'd0;
+    fin_brow    = 3'd0;
+    fin_bcol    = 3'd0;
     fin_ref     = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -528,7 +560,10 @@ module tb_dispatch;
         set_pressure(70, 50, 30, 70, 70);
         run_job("one CTU column", 72, 200, 1, 1, -1);
         if (cover_reorder == 0) fail("no search was handed out ahead of an earlier one");
-        if (cover_tail_first == 0) fail("no search of the younger CTU went ahead of the older one");
+        // A 64x64 block waits for the older CTU's block of its reference, and
+        // the older CTU's other reference is ready no later, so it never falls behind
+        if (cover_tail_first == 0 && N < 64)
+          fail("no search of the younger CTU went ahead of the older one");
       end
       "flat": begin
         set_pressure(100, 100, 30, 100, 100);

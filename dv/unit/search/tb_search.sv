@@ -18,6 +18,7 @@ module tb_search;
   logic [   `KME_WIDTH_W-1:0] prm_width;
   logic [  `KME_HEIGHT_W-1:0] prm_height;
   logic                       prm_two_ref;
+  logic [                1:0] prm_block;
   logic [      `KME_RX_W-1:0] prm_range_x;
   logic [      `KME_RY_W-1:0] prm_range_y;
   logic [     `KME_CAP_W-1:0] prm_cap;
@@ -116,7 +117,7 @@ module tb_search;
       .job_stop            (job_stop),
       .prm_width           (prm_width),
       .prm_height          (prm_height),
-      .prm_block           (`KME_BLK_16),
+      .prm_block           (prm_block),
       .prm_two_ref         (prm_two_ref),
       .prm_spatial         (prm_spatial),
       .prm_coloc           (prm_coloc),
@@ -285,6 +286,9 @@ module tb_search;
   int                        cover_coloc_outside;
   int                        cover_coloc_repeat;
   int                        cover_answer_wait;
+  int                        cb_reads;
+  int                        tile_reads;
+  int                        expect_sad = -1;
   logic                      pa_pipe_valid;
   logic [   `KME_PRED_N-1:0] pa_pipe_avail;
   int                        pa_pipe_x             [ 4];
@@ -295,14 +299,26 @@ module tb_search;
   logic [    `KME_TAG_W-1:0] cb_pipe_tag;
   logic [`KME_TILE_BITS-1:0] cb_pipe_tile;
 
+  localparam int SLOTS = 128;
+
   function automatic int ctu_cols(int k);
     int rem = W - 64 * (k % cols);
-    return (rem >= 64) ? 4 : (rem + 15) / 16;
+    return (rem >= 64) ? 64 / N : (rem + N - 1) / N;
   endfunction
 
   function automatic int ctu_rows(int k);
     int rem = H - 64 * (k / cols);
-    return (rem >= 64) ? 4 : (rem + 15) / 16;
+    return (rem >= 64) ? 64 / N : (rem + N - 1) / N;
+  endfunction
+
+  // Blocks of 32x32 and 64x64 stream their tiles, so the stand-ins learn
+  // the block of each context from the context itself
+  function automatic bit streaming();
+    return N >= 32;
+  endfunction
+
+  function automatic int span();
+    return (N < 16) ? 16 : N;
   endfunction
 
   function automatic int ctu_nrec(int k);
@@ -332,6 +348,16 @@ module tb_search;
     end else begin
       job_cycles++;
       if (dut.sad_in_valid) sad_cycles++;
+      if (streaming()) begin
+        ctx_bx[0] = dut.g_ctx[0].u_ctx.block_x_reg;
+        ctx_by[0] = dut.g_ctx[0].u_ctx.block_y_reg;
+        ctx_bx[1] = dut.g_ctx[1].u_ctx.block_x_reg;
+        ctx_by[1] = dut.g_ctx[1].u_ctx.block_y_reg;
+        ctx_bx[2] = dut.g_ctx[2].u_ctx.block_x_reg;
+        ctx_by[2] = dut.g_ctx[2].u_ctx.block_y_reg;
+        ctx_bx[3] = dut.g_ctx[3].u_ctx.block_x_reg;
+        ctx_by[3] = dut.g_ctx[3].u_ctx.block_y_reg;
+      end
       if ($countones(dut.fin_valid) > 1) cover_finish_together++;
       walk_step();
       cur_step();
@@ -362,7 +388,7 @@ module tb_search;
   // vectors, copies of a spatial predictor, zero, the window edge and
   // values far outside the window.
   function automatic void draw_coloc(int r, int bx, int by);
-    int b = block_at(bx, by);
+    int b = unit_at(bx, by);
     int pick = below(100);
     bit avail[4];
     int vx[4], vy[4];
@@ -449,7 +475,7 @@ module tb_search;
       int order;
       if (k < 0 || k >= allocated) begin
         fail($sformatf("query for half %0d, which holds no allocated CTU", pq_half));
-      end else if (bx / 64 != k % cols || by / 64 != k / cols || bx % 16 != 0 || by % 16 != 0 ||
+      end else if (bx / 64 != k % cols || by / 64 != k / cols || bx % N != 0 || by % N != 0 ||
                    bx >= W || by >= H || r > TWO_REF || int'(pq_slot) != k % 4) begin
         fail($sformatf(
              "query of block (%0d, %0d) ref %0d slot %0d is not a search of CTU %0d",
@@ -462,10 +488,11 @@ module tb_search;
       end else if (queried[r][b]) begin
         fail($sformatf("block (%0d, %0d) ref %0d queried twice", bx, by, r));
       end else begin
-        int nx[3] = '{bx - 16, bx, bx + 16};
-        int ny[3] = '{by, by - 16, by - 16};
+        int nx[3] = '{bx - N, bx, bx + N};
+        int ny[3] = '{by, by - N, by - N};
         queried[r][b] = 1;
-        order = (k * 16 + (by % 64 / 16) * 4 + bx % 64 / 16) * 2 + r;
+        started++;
+        order = (k * 64 + (by % 64 / N) * (64 / N) + bx % 64 / N) * 2 + r;
         if (order < query_order_max) cover_reorder++;
         else query_order_max = order;
         if (COLOC != 0) draw_coloc(r, bx, by);
@@ -500,7 +527,7 @@ module tb_search;
     if (prt_valid && prt_ready) begin
       int k = retired;
       bit complete = 1;
-      for (int i = 0; i < ctu_nrec(k); i++) if (!got[k*32+i]) complete = 0;
+      for (int i = 0; i < ctu_nrec(k); i++) if (!got[k*SLOTS+i]) complete = 0;
       if (k >= pred_taken)
         fail($sformatf("retire of CTU %0d, which the predictor unit never took", k));
       if (int'(prt_half) != k % 2) fail($sformatf("retire of CTU %0d names half %0d", k, prt_half));
@@ -574,9 +601,22 @@ module tb_search;
       if (x0 >= W || y0 >= H)
         fail($sformatf("current tile read of block (%0d, %0d) outside the picture", x0, y0));
       if (cb_rd_tag[`KME_TAG_W-1:2] != 0) fail("current tile tag names no context");
-      ctx_bx[ctx] = x0;
-      ctx_by[ctx] = y0;
-      started++;
+      if (!streaming()) begin
+        ctx_bx[ctx] = x0;
+        ctx_by[ctx] = y0;
+        cb_reads++;
+      end else begin
+        if (x0 < ctx_bx[ctx] || x0 >= ctx_bx[ctx] + N || y0 < ctx_by[ctx] || y0 >= ctx_by[ctx] + N)
+          fail($sformatf(
+               "tile (%0d, %0d) read for context %0d, whose block is at (%0d, %0d)",
+               x0,
+               y0,
+               ctx,
+               ctx_bx[ctx],
+               ctx_by[ctx]
+               ));
+        tile_reads++;
+      end
       for (int i = 0; i < 16; i++) begin
         for (int j = 0; j < 16; j++) begin
           tile[10*(16*i+j)+:10] = (x0 + j < W && y0 + i < H) ? 10'(cur_at(x0 + j, y0 + i)) :
@@ -617,17 +657,17 @@ module tb_search;
         int index = res_done_index;
         int block = index / nref;
         int r = index % nref;
-        int bx = 64 * (k % cols) + 16 * (block % ctu_cols(k));
-        int by = 64 * (k / cols) + 16 * (block / ctu_cols(k));
+        int bx = 64 * (k % cols) + N * (block % ctu_cols(k));
+        int by = 64 * (k / cols) + N * (block / ctu_cols(k));
         int mvx, mvy, sad, cost, flags;
         int got_x = $signed(res_done_mv_x);
         int got_y = $signed(res_done_mv_y);
         if (index >= ctu_nrec(k)) begin
           fail($sformatf("CTU %0d record index %0d past %0d", k, index, ctu_nrec(k)));
-        end else if (got[k*32+index]) begin
+        end else if (got[k*SLOTS+index]) begin
           fail($sformatf("CTU %0d record %0d written twice", k, index));
         end else begin
-          got[k*32+index] = 1;
+          got[k*SLOTS+index] = 1;
           finished++;
           if (int'(res_done_block_x) != bx || int'(res_done_block_y) != by || int'(res_done_ref) != r)
             fail($sformatf(
@@ -664,6 +704,9 @@ module tb_search;
                  cost,
                  flags
                  ));
+          if (expect_sad >= 0 && sad != expect_sad)
+            fail($sformatf("block (%0d, %0d): model SAD %0d, expected %0d", bx, by, sad, expect_sad
+                 ));
           stat_cap += flags & 1;
           stat_edge += (flags >> 1) & 1;
           stat_early += (flags >> 2) & 1;
@@ -682,7 +725,7 @@ module tb_search;
       if (int'(cb_release_slot) != k % 4)
         fail($sformatf("CTU %0d released slot %0d", k, cb_release_slot));
       for (int i = 0; i < ctu_nrec(k); i++)
-      if (!got[k*32+i]) fail($sformatf("CTU %0d released without record %0d", k, i));
+      if (!got[k*SLOTS+i]) fail($sformatf("CTU %0d released without record %0d", k, i));
       if (row_last) begin
         if (!row_release || gd_release[0] || gd_release[1])
           fail($sformatf("CTU %0d ends its row: expected a row release alone", k));
@@ -716,6 +759,9 @@ module tb_search;
     cols = (W + 63) / 64;
     rows = (H + 63) / 64;
     nctu = cols * rows;
+    // A stop or reset point past the job's searches is folded into the job
+    if (end_mode != END_DONE && end_after >= ctu_nrec_total())
+      end_after = 1 + end_after % (ctu_nrec_total() - 1);
     make_pictures(pic_kind, pan_x, pan_y);
     make_table(table_kind);
 
@@ -738,7 +784,9 @@ module tb_search;
     slot_ctu          = '{-1, -1, -1, -1};
     half_busy         = '{0, 0};
     half_free_at      = '{-1, -1};
-    got               = new[nctu * 32];
+    got               = new[nctu * SLOTS];
+    cb_reads          = 0;
+    tile_reads        = 0;
     pred_taken        = 0;
     retired           = 0;
     pred_half_busy    = '{0, 0};
@@ -754,6 +802,7 @@ module tb_search;
 
     prm_width   <= 13'(W);
     prm_height  <= 12'(H);
+    prm_block   <= 2'(BLOCK);
     prm_two_ref <= TWO_REF != 0;
     prm_spatial <= SPATIAL != 0;
     prm_coloc   <= COLOC != 0;
@@ -770,8 +819,9 @@ module tb_search;
     job_clear <= 1'b0;
     running = 1;
 
-    limit   = 4000 + nctu * 16 * (TWO_REF + 1) * (300 + 40 * CAP);
-    quiet   = 0;
+    limit   = 4000 + nctu * (64 / N) * (64 / N) * (TWO_REF + 1) * (300 + 40 * CAP) * ((N + 15) / 16) *
+        ((N + 15) / 16);
+    quiet = 0;
     forever begin
       @(posedge clk);
       if (end_mode == END_STOP && !job_stop && finished >= end_after) job_stop <= 1'b1;
@@ -783,7 +833,7 @@ module tb_search;
         rst_n <= 1'b1;
         @(posedge clk);
         $display("[%0d] %s: reset after %0d of %0d records", cycle, name, finished,
-                 nctu * 16 * (TWO_REF + 1));
+                 ctu_nrec_total());
         return;
       end
       if (end_mode == END_STOP && job_stop) begin
@@ -814,6 +864,10 @@ module tb_search;
     end
     if (started != finished)
       fail($sformatf("%s: %0d searches started, %0d finished", name, started, finished));
+    if (!streaming() && cb_reads != started)
+      fail($sformatf("%s: %0d current tile reads for %0d searches", name, cb_reads, started));
+    if (streaming() && started > 0 && tile_reads < started)
+      fail($sformatf("%s: %0d tile reads for %0d searches", name, tile_reads, started));
     if (retired != pred_taken)
       fail($sformatf(
            "%s: %0d CTUs entered the predictor unit, %0d retired", name, pred_taken, retired));
@@ -826,8 +880,8 @@ module tb_search;
     end
     running = 0;
     $display(
-        "[%0d] %s: %0dx%0d RX %0d RY %0d CAP %0d EARLY %0d refs %0d: %0d records, cap %0d edge %0d early %0d moved %0d, %0d cycles, SAD busy %0d%%",
-        cycle, name, W, H, RX, RY, CAP, EARLY, TWO_REF + 1, finished, stat_cap, stat_edge,
+        "[%0d] %s: %0dx%0d block %0d RX %0d RY %0d CAP %0d EARLY %0d refs %0d: %0d records, cap %0d edge %0d early %0d moved %0d, %0d cycles, SAD busy %0d%%",
+        cycle, name, W, H, N, RX, RY, CAP, EARLY, TWO_REF + 1, finished, stat_cap, stat_edge,
         stat_early, stat_nonzero, job_cycles,
         (100 * sad_cycles) / (job_cycles > 0 ? job_cycles : 1));
   endtask
@@ -839,15 +893,23 @@ module tb_search;
   endfunction
 
   task automatic set_job(int w, int h, int rx, int ry, int cap, int early, int two_ref);
-    W       = w;
-    H       = h;
-    RX      = rx;
-    RY      = ry;
-    CAP     = cap;
-    EARLY   = early;
+    W     = w;
+    H     = h;
+    RX    = rx;
+    RY    = ry;
+    CAP   = cap;
+    EARLY = early;
+    // Thresholds are written for 16x16 blocks and follow the block area
+    if (early > 1) EARLY = clampi(int'((longint'(early) * N * N) / 256), 2, 8388607);
     TWO_REF = two_ref;
     SPATIAL = 0;
-    COLOC   = 0;
+    COLOC = 0;
+    expect_sad = -1;
+  endtask
+
+  task automatic set_block(int code);
+    BLOCK = code;
+    N     = 8 << code;
   endtask
 
   task automatic set_pred(int spatial, int coloc);
@@ -883,11 +945,14 @@ module tb_search;
     string scenario;
     int    seed;
     int    jobs;
+    int    block;
 
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 6;
+    if (!$value$plusargs("block=%d", block)) block = 1;
     rng_seed(seed);
+    set_block(block);
 
     rst_n          = 1'b0;
     running        = 0;
@@ -896,6 +961,7 @@ module tb_search;
     job_stop       = 1'b0;
     prm_width      = 13'd64;
     prm_height     = 12'd64;
+    prm_block      = 2'(BLOCK);
     prm_two_ref    = 1'b0;
     prm_spatial    = 1'b0;
     prm_coloc      = 1'b0;
@@ -985,11 +1051,12 @@ module tb_search;
         set_job(136, 72, 16, 16, 32, 8000000, 0);
         run_job("early at every search", PIC_NOISE, TABLE_RANDOM, 0, 0, END_DONE, 0);
         expect_some("the early flag", stat_early);
-        set_job(200, 72, 24, 16, 32, 0, 0);
-        EARLY = between(3000, 9000);
+        set_job(200, 72, 24, 16, 32, between(3000, 9000), 0);
         run_job("early random", PIC_SMOOTH, TABLE_LINEAR, 0, 0, END_DONE, 0);
         cover_early_at_cap = 0;
-        set_job(200, 136, 24, 16, 3, 5000, 0);
+        // Large blocks give few searches, so they take a larger picture
+        if (N >= 32) set_job(640, 256, 24, 16, 3, 9000, 1);
+        else set_job(200, 136, 24, 16, 3, 5000, 0);
         run_job("early with cap 3", PIC_SMOOTH, TABLE_SMALL, 0, 0, END_DONE, 0);
         expect_some("the early flag on the round that reached the cap", cover_early_at_cap);
       end
@@ -1115,6 +1182,37 @@ module tb_search;
         run_job("utilization", PIC_SMOOTH, TABLE_SMALL, 0, 0, END_DONE, 0);
         $display("SAD array utilization with four contexts: %0d of %0d cycles (%0d%%)", sad_cycles,
                  job_cycles, (100 * sad_cycles) / job_cycles);
+      end
+      // One CTU row of the throughput case, with every stand-in always ready
+      "rate": begin
+        set_pressure(100, 100, 100, 100, 100, 1, 1, 1);
+        pctu_ready_pct = 100;
+        pq_ready_pct   = 100;
+        prt_ready_pct  = 100;
+        set_job(3840, 64, 64, 32, 16, 0, 1);
+        set_pred(1, 0);
+        run_job("rate", PIC_SMOOTH, TABLE_SMALL, 0, 0, END_DONE, 0);
+        $display("Block %0d: %0d cycles per CTU, SAD array busy %0d of %0d cycles (%0d%%)", N,
+                 job_cycles / nctu, sad_cycles, job_cycles, (100 * sad_cycles) / job_cycles);
+      end
+      "max": begin
+        set_job(128, 64, 16, 8, 4, 0, 1);
+        set_pred(1, 1);
+        expect_sad = N * N * 1023;
+        run_job("1023 against 0, zero table", PIC_MAX, TABLE_ZERO, 0, 0, END_DONE, 0);
+        set_job(128, 64, 16, 8, 4, 0, 1);
+        set_pred(1, 0);
+        expect_sad = N * N * 1023;
+        run_job("1023 against 0, steep table", PIC_MAX, TABLE_STEEP, 0, 0, END_DONE, 0);
+        if (N == 64 && expect_sad != 4190208) fail("64x64 SAD bound is not 4190208");
+      end
+      "deep": begin
+        set_job(200, 136, 24, 16, 16, 0, 1);
+        set_pred(1, 1);
+        run_job("10-bit samples", PIC_DEEP, TABLE_LINEAR, 5, -3, END_DONE, 0);
+        set_job(136, 71, 16, 12, 16, 3000, 0);
+        set_pred(1, 0);
+        run_job("10-bit samples, early", PIC_DEEP, TABLE_SMALL, -2, 1, END_DONE, 0);
       end
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase

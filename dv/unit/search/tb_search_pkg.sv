@@ -15,19 +15,23 @@ package tb_search_pkg;
   int TWO_REF = 0;
   int SPATIAL = 0;
   int COLOC = 0;
+  int BLOCK = 1;
+  int N = 16;
   int T[64];
   int cols;
   int rows;
   int nctu;
 
-  bit [7:0] pic_cur[];
-  bit [7:0] pic_ref0[];
-  bit [7:0] pic_ref1[];
+  bit [9:0] pic_cur[];
+  bit [9:0] pic_ref0[];
+  bit [9:0] pic_ref1[];
 
-  // Expected final vectors and the co-located field, one entry per 16x16
-  // block and reference in raster order of blocks
+  // Expected final vectors, one entry per block and reference in raster
+  // order of blocks, and the co-located field, one entry per 16x16 unit
   int bcols;
   int brows;
+  int ucols;
+  int urows;
   bit exp_have[2][];
   int exp_x[2][];
   int exp_y[2][];
@@ -119,8 +123,8 @@ package tb_search_pkg;
 
   function automatic int point_sad(int r, int bx, int by, int px, int py);
     int sum = 0;
-    for (int i = 0; i < 16; i++) begin
-      for (int j = 0; j < 16; j++) begin
+    for (int i = 0; i < N; i++) begin
+      for (int j = 0; j < N; j++) begin
         if (bx + j < W && by + i < H)
           sum += absi(cur_at(bx + j, by + i) - ref_at(r, bx + j + px, by + i + py));
       end
@@ -145,31 +149,38 @@ package tb_search_pkg;
   endfunction
 
   function automatic void model_clear();
-    bcols = (W + 15) / 16;
-    brows = (H + 15) / 16;
+    bcols = (W + N - 1) / N;
+    brows = (H + N - 1) / N;
+    ucols = (W + 15) / 16;
+    urows = (H + 15) / 16;
     for (int r = 0; r < 2; r++) begin
       exp_have[r]  = new[bcols * brows];
       exp_x[r]     = new[bcols * brows];
       exp_y[r]     = new[bcols * brows];
-      field_set[r] = new[bcols * brows];
-      field_x[r]   = new[bcols * brows];
-      field_y[r]   = new[bcols * brows];
+      field_set[r] = new[ucols * urows];
+      field_x[r]   = new[ucols * urows];
+      field_y[r]   = new[ucols * urows];
     end
   endfunction
 
   function automatic int block_at(int bx, int by);
-    return (by / 16) * bcols + bx / 16;
+    return (by / N) * bcols + bx / N;
+  endfunction
+
+  // Field unit that holds the block's top-left sample
+  function automatic int unit_at(int bx, int by);
+    return (by / 16) * ucols + bx / 16;
   endfunction
 
   // Predictors of the block in round order (left, above, above-right,
   // co-located). An unavailable one reads as zero.
   function automatic void model_predictors(input int r, input int bx, input int by,
                                            output bit avail[4], output int vx[4], output int vy[4]);
-    int nx[3] = '{bx - 16, bx, bx + 16};
-    int ny[3] = '{by, by - 16, by - 16};
+    int nx[3] = '{bx - N, bx, bx + N};
+    int ny[3] = '{by, by - N, by - N};
     avail[0] = SPATIAL != 0 && bx > 0;
     avail[1] = SPATIAL != 0 && by > 0;
-    avail[2] = SPATIAL != 0 && by > 0 && bx + 16 < W && !((bx + 16) % 64 == 0 && by % 64 != 0);
+    avail[2] = SPATIAL != 0 && by > 0 && bx + N < W && !((bx + N) % 64 == 0 && by % 64 != 0);
     avail[3] = COLOC != 0;
     for (int n = 0; n < 3; n++) begin
       vx[n] = 0;
@@ -183,8 +194,8 @@ package tb_search_pkg;
         vy[n] = exp_y[r][b];
       end
     end
-    vx[3] = avail[3] ? field_x[r][block_at(bx, by)] : 0;
-    vy[3] = avail[3] ? field_y[r][block_at(bx, by)] : 0;
+    vx[3] = avail[3] ? field_x[r][unit_at(bx, by)] : 0;
+    vy[3] = avail[3] ? field_y[r][unit_at(bx, by)] : 0;
   endfunction
 
   // Result fields: mv x, mv y, SAD, cost, flags (bit 0 cap, 1 edge, 2 early)
@@ -301,10 +312,12 @@ package tb_search_pkg;
   localparam int PIC_FLAT = 2;
   localparam int PIC_PAN = 3;
   localparam int PIC_LOW = 4;
+  localparam int PIC_MAX = 5;
+  localparam int PIC_DEEP = 6;
 
   // Two octaves of bilinear value noise give gradients everywhere and some
   // local minima in the cost landscape.
-  function automatic void make_texture(ref bit [7:0] pic[], input int w, input int h,
+  function automatic void make_texture(ref bit [9:0] pic[], input int w, input int h,
                                        input bit smooth);
     int coarse          [];
     int fine            [];
@@ -327,7 +340,7 @@ package tb_search_pkg;
         int c = fine[hy*fw+hx] * (6 - ex) + fine[hy*fw+hx+1] * ex;
         int d = fine[(hy+1)*fw+hx] * (6 - ex) + fine[(hy+1)*fw+hx+1] * ex;
         int v2 = (c * (6 - ey) + d * ey) / 36;
-        pic[y*w+x] = smooth ? 8'(v1) : 8'((3 * v1 + v2) / 4);
+        pic[y*w+x] = smooth ? 10'(v1) : 10'((3 * v1 + v2) / 4);
       end
     end
   endfunction
@@ -335,9 +348,9 @@ package tb_search_pkg;
   // The current picture is the reference moved by a vector per 16x16 block,
   // plus a little noise. Motion up to spread beyond the window makes the
   // search run into its edge.
-  function automatic void make_moved(ref bit [7:0] cur[], ref bit [7:0] refp[], input int spread_x,
+  function automatic void make_moved(ref bit [9:0] cur[], ref bit [9:0] refp[], input int spread_x,
                                      input int spread_y, input int pan_x, input int pan_y,
-                                     input int noise);
+                                     input int noise, input int top = 255);
     cur = new[W * H];
     for (int by = 0; by < H; by += 16) begin
       for (int bx = 0; bx < W; bx += 16) begin
@@ -346,7 +359,7 @@ package tb_search_pkg;
         for (int y = by; y < by + 16 && y < H; y++) begin
           for (int x = bx; x < bx + 16 && x < W; x++) begin
             int v = refp[clampi(y+my, 0, H-1)*W+clampi(x+mx, 0, W-1)] + between(-noise, noise);
-            cur[y*W+x] = 8'(clampi(v, 0, 255));
+            cur[y*W+x] = 10'(clampi(v, 0, top));
           end
         end
       end
@@ -359,26 +372,44 @@ package tb_search_pkg;
         pic_cur  = new[W * H];
         pic_ref0 = new[W * H];
         pic_ref1 = new[W * H];
-        foreach (pic_cur[i]) pic_cur[i] = 8'(below(256));
-        foreach (pic_ref0[i]) pic_ref0[i] = 8'(below(256));
-        foreach (pic_ref1[i]) pic_ref1[i] = 8'(below(256));
+        foreach (pic_cur[i]) pic_cur[i] = 10'(below(256));
+        foreach (pic_ref0[i]) pic_ref0[i] = 10'(below(256));
+        foreach (pic_ref1[i]) pic_ref1[i] = 10'(below(256));
+      end
+      // Every difference is 1023, the largest SAD a block can have
+      PIC_MAX: begin
+        pic_cur  = new[W * H];
+        pic_ref0 = new[W * H];
+        pic_ref1 = new[W * H];
+        foreach (pic_cur[i]) pic_cur[i] = 10'd1023;
+        foreach (pic_ref0[i]) pic_ref0[i] = 10'd0;
+        foreach (pic_ref1[i]) pic_ref1[i] = 10'd0;
+      end
+      // Full 10-bit range, the reference moved by a small pan
+      PIC_DEEP: begin
+        make_texture(pic_ref0, W, H, 1);
+        make_texture(pic_ref1, W, H, 1);
+        foreach (pic_ref0[i]) pic_ref0[i] = 10'(4 * pic_ref0[i] + below(4));
+        foreach (pic_ref1[i]) pic_ref1[i] = 10'(4 * pic_ref1[i] + below(4));
+        make_moved(pic_cur, pic_ref0, 3, 2, pan_x, pan_y, 0, 1023);
+        foreach (pic_cur[i]) pic_cur[i] = 10'(clampi(pic_cur[i] + between(-8, 8), 0, 1023));
       end
       PIC_LOW: begin
         pic_cur  = new[W * H];
         pic_ref0 = new[W * H];
         pic_ref1 = new[W * H];
-        foreach (pic_cur[i]) pic_cur[i] = 8'(between(100, 107));
-        foreach (pic_ref0[i]) pic_ref0[i] = 8'(between(100, 107));
-        foreach (pic_ref1[i]) pic_ref1[i] = 8'(between(100, 107));
+        foreach (pic_cur[i]) pic_cur[i] = 10'(between(100, 107));
+        foreach (pic_ref0[i]) pic_ref0[i] = 10'(between(100, 107));
+        foreach (pic_ref1[i]) pic_ref1[i] = 10'(between(100, 107));
       end
       PIC_FLAT: begin
         int v = below(256);
         pic_cur  = new[W * H];
         pic_ref0 = new[W * H];
         pic_ref1 = new[W * H];
-        foreach (pic_cur[i]) pic_cur[i] = 8'(v);
-        foreach (pic_ref0[i]) pic_ref0[i] = 8'(v);
-        foreach (pic_ref1[i]) pic_ref1[i] = 8'(v);
+        foreach (pic_cur[i]) pic_cur[i] = 10'(v);
+        foreach (pic_ref0[i]) pic_ref0[i] = 10'(v);
+        foreach (pic_ref1[i]) pic_ref1[i] = 10'(v);
       end
       default: begin
         int sx = (kind == PIC_PAN) ? 3 : RX + 6;

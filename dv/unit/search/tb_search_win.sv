@@ -117,15 +117,16 @@ module tb_search_win #(
       pipe_valid <= 1'b0;
 
       if (rd_valid && rd_ready) begin
-        automatic int                        ctx = rd_tag[1:0];
-        automatic int                        x = rd_x;
-        automatic int                        y = rd_y;
-        automatic int                        w0 = (x >> 4) & 511;
-        automatic int                        w1 = (w0 + 1) & 511;
-        automatic int                        win_lo = (64 + ctx_bx[ctx] - RX) >> 4;
-        automatic int                        win_hi = (64 + ctx_bx[ctx] + 15 + RX) >> 4;
-        automatic int                        band_top = 64 * band + 64 - RY;
-        automatic int                        band_bottom = 64 * band + 127 + RY;
+        automatic int ctx = rd_tag[1:0];
+        automatic int x = rd_x;
+        automatic int y = rd_y;
+        automatic int w0 = (x >> 4) & 511;
+        automatic int w1 = (w0 + 1) & 511;
+        automatic int win_lo = (64 + ctx_bx[ctx] - RX) >> 4;
+        automatic int span = (N < 16) ? 16 : N;
+        automatic int win_hi = (64 + ctx_bx[ctx] + span - 1 + RX) >> 4;
+        automatic int band_top = 64 * band + 64 - RY;
+        automatic int band_bottom = 64 * band + 127 + RY;
         automatic logic [`KME_TILE_BITS-1:0] tile;
 
         win_reads[REF]++;
