@@ -70,10 +70,7 @@ Job Control
 ``kme_regs`` holds the register file and decides each submit. A submit that
 passes the check while ``queue_level`` is below 2 pulses ``job_push`` with the
 packed job entry (``KME_J_*`` fields). The check applies every rule of the
-interface document's Submit check section. Two references, 10-bit samples,
-spatial and co-located predictors, the field write and a non-zero early-exit
-threshold are accepted, and block sizes other than 16x16 are rejected because
-they are not built yet.
+interface document's Submit check section.
 
 ``kme_job_ctrl`` holds the two queued entries and the running one, and drives
 ``job_active``. It instantiates the CTU walk for the search controller.
@@ -415,26 +412,29 @@ band = CTU row and mid > (64*col + 127 + RX) >> 4. Once open, a CTU stays
 open, because mid only grows within a band and the band moves on only after
 the row is released.
 
-In 16x16 mode the blocks of CTU (col, row) are at x0 = 64*col + 16*bj and
-y0 = 64*row + 16*bi for bi, bj in 0 to 3, and a block is searched when both
-are inside the picture. The searched blocks form a rectangle of nc by nr
-blocks, and block (bi, bj) with reference ref has record index
-(bi*nc + bj)*nref + ref.
+For a block size N the blocks of CTU (col, row) are at x0 = 64*col + N*bj and
+y0 = 64*row + N*bi for bi, bj in 0 to 64/N - 1, and a block is searched when
+both are inside the picture. The searched blocks form a rectangle of nc by nr
+blocks (at most 8 by 8), and block (bi, bj) with reference ref has record
+index (bi*nc + bj)*nref + ref. A CTU therefore holds up to 128 searches in
+8x8 mode, 32 in 16x16 mode, 8 in 32x32 mode and 2 in 64x64 mode. Every block
+size needs the same window columns, so the open rule does not depend on it.
 
 Dispatch by dependency
 ----------------------
 
-``kme_search_dispatch`` keeps two 32-bit vectors per half, sent and finished,
-indexed by the position {bi, bj, ref}. Position order is record order once the
-positions outside the picture and those of an unused reference are left out.
-A search counts as finished from the cycle after its report on ``res_done``,
-which is the bus that the predictor unit records vectors from.
+``kme_search_dispatch`` keeps two 128-bit vectors per half, sent and finished,
+indexed by the position {bi, bj, ref} with 3-bit block row and column. Larger
+blocks use the low rows and columns of the same grid. Position order is record
+order once the positions outside the picture and those of an unused reference
+are left out. A search counts as finished from the cycle after its report on
+``res_done``, which is the bus that the predictor unit records vectors from.
 
 A search is ready when its CTU is open, it has not been sent, and, when
 SPATIAL is set, the searches that give its spatial predictors for the same
-reference have finished. Each cycle the earliest ready search is handed out,
-the older CTU first and then by record order, so a search can go ahead of an
-earlier one that still waits. The dependencies follow the availability rule of
+reference have finished. The earliest ready search is handed out, the older
+CTU first and then by record order, so a search can go ahead of an earlier one
+that still waits. The dependencies follow the availability rule of
 the Predictors section of the interface document, and an unavailable
 neighbor is no dependency. They are listed below.
 
@@ -442,24 +442,38 @@ neighbor is no dependency. They are listed below.
 Neighbor            Dependency of search (bi, bj, ref)
 ==================  ==========================================================
 Left                (bi, bj-1, ref) of the same CTU when bj > 0. For bj = 0,
-                    (bi, 3, ref) of the other half while it holds the
+                    (bi, 64/N - 1, ref) of the other half while it holds the
                     previous CTU of the same row (``ctu_chain``).
 Above               (bi-1, bj, ref) of the same CTU when bi > 0.
-Above-right         (bi-1, bj+1, ref) of the same CTU when bi > 0, bj < 3 and
-                    block bj+1 lies inside the picture.
+Above-right         (bi-1, bj+1, ref) of the same CTU when bi > 0 and block
+                    bj+1 lies inside the picture, which also keeps it inside
+                    the CTU.
 ==================  ==========================================================
 
 A neighbor in the CTU row above is never a dependency, because the band of a
 row is fetched only after the row above was released, and the release of a
-CTU follows all its reports. The earliest unfinished search depends only on
-earlier searches, which have finished, so it is always ready and dispatch
-cannot deadlock. With SPATIAL clear there are no dependencies.
+CTU follows all its reports. In 64x64 mode the only dependency is therefore
+the left block in the previous CTU. The earliest unfinished search depends
+only on earlier searches, which have finished, so it is always ready and
+dispatch cannot deadlock. With SPATIAL clear there are no dependencies.
 
-The pick is a two-level priority encoder over eight groups of eight
-positions. A pick transfers when a context is free and the query register is
-free or transferring. The lowest free context is reserved, starts reading its
-current tile, and the query (``pq``) is registered. Stream backpressure
-stalls dispatch through the results allocation and never drops a record.
+The pick is registered in two stages. The ready vector of both halves (256
+positions, older CTU first) is registered with one any-bit per group of eight.
+While the pick register is empty, a two-level priority encoder over the 32
+groups and the eight positions of the chosen group loads it. The record index
+and block position are formed from the pick register. A position held in the
+pick register is masked as pending in the ready vector, so the one-cycle-old
+vector never offers a search twice, and the register loads only while empty.
+At most one search leaves every two cycles, and a search becomes ready three
+cycles after the report of its last dependency. The offer is cut under
+``job_stop`` and in the ``job_clear`` cycle, because a pick of a dropped CTU
+stays in the register until ``job_clear``.
+
+A pick transfers when a context is free and the query register is free or
+transferring. The lowest free context is reserved, starts reading its current
+tile in 8x8 and 16x16 modes, and the query (``pq``) is registered. Stream
+backpressure stalls dispatch through the results allocation and never drops a
+record.
 
 Predictor query
 ---------------
@@ -529,7 +543,8 @@ Contexts
 Each of the four contexts runs one search as the interface document's search
 order fixes it. After dispatch a context reads its current tile from the
 current CTU buffer and waits for its predictor answer, and it starts the
-predictor round once both have arrived.
+predictor round once both have arrived. In 32x32 and 64x64 modes no tile is
+read at dispatch, and the round starts with the answer.
 
 The answer is registered with three derived values per predictor: the vector
 cut to the vector width, a keep bit and an outside bit. A predictor is kept
@@ -547,21 +562,31 @@ The context keeps the pmv of its search. The vector-cost indices of a point
 are min(\|px - pmvx\|, 63) and min(\|py - pmvy\|, 63), computed when the point
 is scanned and carried to the cost table lookup with the point.
 
+An 8x8 block is searched in the aligned 16x16 tile that holds it. The current
+tile, the candidate tile origin (tile origin plus the vector), the window
+words and the neighborhood are those of a 16x16 block at the tile origin, and
+the block's SAD is quadrant ((by >> 3) & 1)*2 + ((bx >> 3) & 1) of the tile,
+taken with the SAD array's ``in_quad_en``. The tile never leaves the CTU, so
+the window that the CTU opened with covers it.
+
 For the diamond rounds the context loads the 20x20 neighborhood of the center
 into its reuse registers with four window reads at offsets (0 or 4, 0 or 4)
 from the center's origin minus (2, 2), and after a move it shifts the array
 and refills at most three of those tiles. Window reads are clipped to the
-window's words with ``rd_use``. The reference register of a context is reset,
-because it selects which window's responses the context sees.
+window's words with ``rd_use``. In 32x32 and 64x64 modes the reuse registers
+are not used, and every point, predictor or diamond, is read from the window
+as a tile stream (see Tile streams). The reference register of a context is
+reset, because it selects which window's responses the context sees.
 
 Issue
 -----
 
-Each cycle the issue stage takes the next context in round-robin order that
-has a point ready and whose operand source is free. The operands reach the SAD
-array two cycles after issue, whichever source they come from. The loop from
-issue to the context's best-cost update is at most 12 cycles. The vector cost
-is looked up in the cost table during the two operand cycles.
+In 8x8 and 16x16 modes the issue stage takes, each cycle, the next context in
+round-robin order that has a point ready and whose operand source is free. The
+operands reach the SAD array two cycles after issue, whichever source they
+come from. The loop from issue to the context's best-cost update is at most 12
+cycles. The vector cost is looked up in the cost table during the two operand
+cycles.
 
 Bits 1:0 of every read and SAD tag name the context. Window tags also carry a
 neighborhood-read flag and the tile position in bits 4:2, and SAD tags carry
@@ -571,17 +596,65 @@ Results are written to the results unit as each search finishes, in any
 order, with the record index and the half of its CTU. Two contexts that finish
 in one cycle are reported one after the other.
 
-Other block sizes
------------------
+Every tile carries a sample mask. Only the last tile column and row of a
+block can reach past the picture, so the context keeps the thermometer masks
+of that column and row (from W - x and H - y of the tile origin) and the issue
+stage applies them to the last tiles and a full mask to the others. In 8x8
+mode the mask of the aligned tile also covers the block's quadrant.
 
-Only 16x16 blocks pass the submit check, and the dispatcher is sized for them
-(16 blocks and 32 searches per CTU). In 8x8 mode a CTU holds 64 blocks, so the
-vectors grow to 128 positions per half, the position takes a 3-bit block row
-and column, the pick covers 256 positions, and the left dependency of block
-column 0 reads column 7 of the previous CTU. The above-right rule is the same
-with N = 8. Blocks of 32x32 and 64x64 need four and one positions per
-reference and stream their tiles from the window instead of the reuse
-registers, which the contexts do not do yet.
+Tile streams
+------------
+
+A point of a 32x32 or 64x64 block is a stream of 4 or 16 tiles. Tile (ti, tj)
+pairs the window read at the point origin plus (16*tj, 16*ti) with the
+current tile (trow + ti, tcol + tj) of the CTU's slot. Both reads transfer in
+the issue cycle, and both return two cycles later (``KME_WIN_RD_LAT`` and
+``KME_CB_RD_LAT``). Tiles that lie wholly outside the picture are skipped, so
+the stream runs over the tile columns and rows up to the last one inside the
+picture, in raster order. The window read uses the lower word, and the upper
+word when x mod 16 is not zero. A point inside the window only touches words
+that the CTU's open rule made resident.
+
+One context owns the stream until the last tile of its point has been
+issued, and no other point is issued meanwhile, so tiles of two points never
+meet in the accumulator. The owner is chosen in round-robin order one cycle
+ahead, or in the cycle of the previous point's last tile, because the current
+CTU buffer's ``rd_ready`` depends on the slot that the read names. A tile
+issues when the owner's window port and the buffer are both ready, and a cycle
+without them is a bubble. The SAD array gets ``in_first`` with the first tile
+and ``in_last`` with the last, and the vector cost travels with every tile and
+is taken with the last. The point's grant, which the context counts as one
+issued point, comes with the last tile. The current CTU buffer port follows
+the job's block size. Contexts read their tile at dispatch in 8x8 and 16x16
+modes, and the issue stage streams in 32x32 and 64x64 modes. The stream's
+window reads are formed from registers and reach the window ports through the
+last select, so the read path of single-tile points is the same as before.
+
+The SAD of a 64x64 block accumulates at most 4096 differences of 1023, which
+is 4,190,208 and fits the 22-bit accumulator. A stream point takes as many
+array cycles as it has tiles.
+
+Rate
+----
+
+The unit test measures the SAD array use with four contexts. The results are
+listed below. The first three cases have every stand-in always ready, and in
+the 1928-wide cases the stand-ins are ready 70 to 90 % of the time.
+
+=======================================================  ======  ==========  ==============
+Case                                                     Block   Array busy  Cycles per CTU
+=======================================================  ======  ==========  ==============
+256x128, one reference, RX 32, RY 16, CAP 32             16x16   70 %        \-
+256x128, one reference, RX 32, RY 16, CAP 32             8x8     74 %        \-
+3840x64, two references, RX 64, RY 32, CAP 16, SPATIAL   8x8     78 %        4,553
+1928x72, two references, RX 64, RY 32, CAP 16, SPATIAL   8x8     72 %        \-
+and COLOC
+1928x72, as above                                        32x32   73 %        \-
+1928x72, as above                                        64x64   77 %        \-
+=======================================================  ======  ==========  ==============
+
+The 3840x64 case is one CTU row of the 8x8 throughput case without memory
+latency. The top level measures the full case.
 
 Predictors
 ==========
@@ -611,32 +684,37 @@ Group      Handshake    Use
 =========  ===========  =============================================================
 
 ``ctu_ready`` is low while the half still holds an earlier CTU. ``q_ready`` is
-low only in the cycles in which a retire writes the line buffer. ``idle`` is
-high when no retire is in progress and no field beat is held. It falls in the
-cycle after a retire transfer, so ``done`` of the search must be registered
-after that transfer.
+low only in the cycles in which a retire writes the line buffer, which are at
+most four in a row. ``idle`` is high when no retire is in progress and no field
+beat is held. It falls in the cycle after a retire transfer, so ``done`` of the
+search must be registered after that transfer.
 
 Storage
 -------
 
-Vectors are kept per 16x16 unit of the CTU, and a 32x32 or 64x64 block is kept
-at its top-left unit. The stores are listed below.
+Vectors are kept on the 8x8 grid of the CTU. A block of any size is kept in
+the grid cell of its top-left sample, at index {half, reference, by[5:3],
+bx[5:3]}. Inside the CTU the neighbors of a block are one grid step of N / 8
+cells away, and the step of a 64x64 block is 0 in three bits, so all its
+neighbors come from the left column, the other half or the line buffer. The
+stores are listed below.
 
 ==============  ==========================================  =========  =====================================
 Store           Size                                        Built of   Written by
 ==============  ==========================================  =========  =====================================
-In-CTU vectors  2 halves x 2 refs x 16 units x 15 bits      Flops      Every finish
-Left column     2 refs x 4 unit rows x 15 bits              Flops      Finish of a block whose right edge is
+In-CTU vectors  2 halves x 2 refs x 64 cells x 15 bits      Flops      Every finish
+Left column     2 refs x 8 grid rows x 15 bits              Flops      Finish of a block whose right edge is
                                                                        a CTU edge inside the picture
 Line buffer     2 banks x 256 entries x 32 bits             Macros     Retire, bottom block row of the CTU
 Co-located      4 slots x 4 unit rows x 4 units x 64 bits   Flops      ``cl_wr_*``
 ==============  ==========================================  =========  =====================================
 
-The line buffer holds one entry per block column at the job's block size.
-Block column c = bx / N is in bank c mod 2 at address c / 2, so the above and
-above-right entries of a query are in different banks and are read in one
-cycle. Its entry layout is listed below. The y fields are sign-extended to a
-byte and the pad bit is not read back.
+The line buffer holds one entry per block column at the job's block size, which
+is 512 columns for 8x8 blocks in a picture 4096 wide. Block column c = bx / N
+is in bank c mod 2 at address c / 2, so the above and above-right entries of a
+query are in different banks and are read in one cycle. Its entry layout is
+listed below. The y fields are sign-extended to a byte and the pad bit is not
+read back.
 
 =====  ===============
 Bits   Field
@@ -676,24 +754,37 @@ Retire
 ------
 
 A retire with ``rt_drop`` 0 first writes the bottom block row of the CTU to
-the line buffer, two block columns per cycle in both banks. That is two write
-cycles for 16x16 blocks and one for 32x32 and 64x64. The row data are
-registered one cycle before the RAM write, so ``q_ready`` is low in the second
-and third cycles after the retire transfer for 16x16 blocks, and in the second
-for larger blocks. Entries of blocks outside the picture are written as well,
-because no query reads them.
+the line buffer, two block columns per cycle in both banks. The banks have no
+write mask, so each entry is written whole with both references. The row data
+are registered one cycle before the RAM write, and ``q_ready`` is low while
+the RAM is written. Cycle 1 is the one after the retire transfer. The write
+cycles per block size are listed below.
+
+=====  ======================  ============  ======================
+Block  Block columns per CTU   Write cycles  ``q_ready`` low in
+=====  ======================  ============  ======================
+8x8    8                       4             Cycles 2 to 5
+16x16  4                       2             Cycles 2 and 3
+32x32  2                       1             Cycle 2
+64x64  1                       1             Cycle 2
+=====  ======================  ============  ======================
+
+A 64x64 block column writes only the bank of its own column. Entries of blocks
+outside the picture are written as well, because no query reads them.
 
 When ``prm_field_wr`` is set, one beat per unit row inside the picture then
 follows in unit-row order. Unit u of the beat has its 8 strobe bytes set when
 64 * col + 16u < W. Its data are the field entry of the interface document,
 with reference 1 zero for a one-reference job and zero data for a unit without
-strobes. In 32x32 and 64x64 modes each unit takes the vector of its block's
-top-left unit. The half is freed in the cycle that the last beat is taken, or
-after the line-buffer write when there are no beats. Under ``job_stop`` no new
-beat is loaded, a beat already offered is held until it is taken, and the half
-is then freed. A retire with ``rt_drop`` 1 frees the half in the next cycle.
-``job_clear`` returns every control register to its reset value. The stores
-are not cleared, because every entry is written in a job before it is read.
+strobes. Each unit takes the vector of the block that holds its top-left
+sample. That is the unit's top-left 8x8 block in 8x8 mode, the unit itself in
+16x16 mode and the enclosing block in 32x32 and 64x64 modes. The half is freed
+in the cycle that the last beat is taken, or after the line-buffer write when
+there are no beats. Under ``job_stop`` no new beat is loaded, a beat already
+offered is held until it is taken, and the half is then freed. A retire with
+``rt_drop`` 1 frees the half in the next cycle. ``job_clear`` returns every
+control register to its reset value. The stores are not cleared, because every
+entry is written in a job before it is read.
 
 Ordering
 --------
@@ -705,7 +796,7 @@ dispatch gives, and each case is listed here.
   accepted in t + 1 reads the flops, so it sees the vector. The search
   dispatches a query only after every search that gives one of its spatial
   predictors has been reported.
-* A left-column entry of unit row i is written by the right block of row i of
+* A left-column entry of grid row i is written by the right block of row i of
   CTU k and read by the first block of row i of CTU k + 1. The next write of
   the entry comes from the right block of row i of CTU k + 1, which depends
   through its left predictors on that CTU's first block of row i, so that
@@ -722,7 +813,7 @@ dispatch gives, and each case is listed here.
   (c + 1, r) wrote. In a picture at least three CTUs wide both are k - 2 or
   earlier, and their halves were freed, after the line-buffer write, before
   CTU k was accepted. In narrower pictures the other-half path above applies.
-* A line-buffer write takes both banks for its cycle and ``q_ready`` is low.
+* A line-buffer write takes both banks for its cycles and ``q_ready`` is low.
   Queries of the top row are the only reads.
 * The co-located rows of CTU k are written before its slot is full. The slot
   is filled again only after its release, which follows the last search of
@@ -736,12 +827,9 @@ only for the field beats.
 Block sizes
 -----------
 
-The submit check accepts 16x16 blocks only. The 32x32 and 64x64 indexing is
-built and covered by the unit test. The 8x8 mode is not built. It would need an
-8x8 grid of vectors per half and reference (64 entries instead of 16), an
-eight-entry left column, four line-buffer write steps, and field beats that
-take each unit's top-left 8x8 block. The line buffer already has the 512
-columns that it needs.
+The indexing of all four block sizes is covered by the unit test, which runs
+8x8 jobs at widths from 64 to 4096 and mixes the sizes from one job to the
+next.
 
 Results
 =======

@@ -186,8 +186,6 @@ below fails.
 * When COLOC or FIELD_WR is set, the field base it uses and ``FIELD_PITCH``
   are multiples of 32, and ``FIELD_PITCH`` is at least 8 times
   ceil(width / 16).
-* BLOCK other than 16x16 is rejected by the same check, because the other
-  block sizes are not built yet. The README lists them as known issues.
 
 A submit that passes the check when two jobs are already queued is dropped
 and sets ``OVERFLOW``. The queue level is taken at the start of the cycle, so a

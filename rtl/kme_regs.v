@@ -247,7 +247,6 @@ module kme_regs (
   wire        align_ok;
   wire        pitch_ok;
   wire        field_ok;
-  wire        feature_ok;
   wire        cfg_ok;
   wire        queue_full;
 
@@ -277,10 +276,7 @@ module kme_regs (
       (~coloc | (frd_base_reg[4:0] == 5'd0)) & (~field_wr | (fwr_base_reg[4:0] == 5'd0)) &
       (field_pitch_reg[4:0] == 5'd0) & (field_pitch_reg >= field_pitch_min));
 
-  // Block sizes other than 16x16 are not built yet, so they fail the check.
-  assign feature_ok = mode_reg[`KME_MODE_BLOCK] == `KME_BLK_16;
-
-  assign cfg_ok = size_ok & range_ok & align_ok & pitch_ok & field_ok & feature_ok;
+  assign cfg_ok = size_ok & range_ok & align_ok & pitch_ok & field_ok;
   assign queue_full = queue_level == LEVEL_FULL;
 
   // ---------------------------------------------------------------------------

@@ -335,7 +335,6 @@ module tb_regs;
       if (field_wr && fwr % 32 != 0) ok = 0;
       if (field_pitch % 32 != 0 || field_pitch < 8 * ((width + 15) / 16)) ok = 0;
     end
-    if (block != 1) ok = 0;
     return ok;
   endfunction
 
@@ -1112,9 +1111,9 @@ module tb_regs;
     try_rule(A_REF0_LO, 32'h0000_0101, 32'h0000_0100, 0, "REF0_BASE not multiple of 128");
     try_rule(A_PITCH, 32'd1984, 32'd1920, 0, "pitch not multiple of 128");
     try_rule(A_PITCH, 32'd1792, 32'd1920, 0, "pitch below width");
-    try_rule(A_MODE, 32'h0, 32'h1, 0, "BLOCK 8x8");
-    try_rule(A_MODE, 32'h2, 32'h1, 0, "BLOCK 32x32");
-    try_rule(A_MODE, 32'h3, 32'h1, 0, "BLOCK 64x64");
+    try_rule(A_MODE, 32'h0, 32'h1, 1, "BLOCK 8x8");
+    try_rule(A_MODE, 32'h2, 32'h1, 1, "BLOCK 32x32");
+    try_rule(A_MODE, 32'h3, 32'h1, 1, "BLOCK 64x64");
 
     // Features, each passing with its own rules met and failing on them
     try_rule(A_MODE, 32'h11, 32'h1, 1, "SPATIAL");
@@ -1170,8 +1169,8 @@ module tb_regs;
       if (entry[`KME_J_REF1_BASE] !== 40'hF1_0000_0180) fail("entry REF1_BASE");
       if (entry[`KME_J_FIELD_PITCH] !== 16'd960) fail("entry FIELD_PITCH");
     end
-    try_rule(A_MODE, 32'h7C, 32'h7D, 0, "all features, BLOCK 8x8");
-    try_rule(A_MODE, 32'h7E, 32'h7D, 0, "all features, BLOCK 32x32");
+    try_rule(A_MODE, 32'h7C, 32'h7D, 1, "all features, BLOCK 8x8");
+    try_rule(A_MODE, 32'h7E, 32'h7D, 1, "all features, BLOCK 32x32");
     write_word(A_MODE, 32'h1);
     write_word(A_EARLY, 32'd0);
     write_word(A_PITCH, 32'd1920);
