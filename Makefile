@@ -11,7 +11,7 @@ RTL_LIST   := rtl/kme.f
 UNIT_LIST  := $(sort $(wildcard dv/tests/unit_*.list))
 TOP_LIST   := dv/tests/top.list
 
-.PHONY: all check lint test test-unit test-top test-verilator inputs model-test elab synth mutants clean
+.PHONY: all check lint test test-unit test-top test-long test-verilator inputs model-test elab synth mutants clean
 
 all: check
 
@@ -38,6 +38,10 @@ test-unit:
 
 test-top: inputs
 	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(if $(ONLY),--only $(ONLY)) $(TOP_LIST)
+
+# Jobs too long for continuous integration, such as the largest picture
+test-long: inputs
+	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(if $(ONLY),--only $(ONLY)) dv/tests/long.list
 
 # The same top-level testbench built by Verilator, which later measures
 # coverage. One scenario runs to show that the build works. Lint warnings are

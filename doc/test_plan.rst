@@ -87,7 +87,8 @@ flat                       Every cost ties, the zero vector wins
 window                     RX and RY at 8, 64/32 and 13/9 with edge flags
 cap                        Caps 1 and 32
 queue                      Jobs with different parameters queued two deep
-reject                     Each submit rule, CFG_ERR and OVERFLOW
+reject                     Each submit rule, CFG_ERR and OVERFLOW, with every
+                           block size accepted
 abort                      Abort in mid-frame, near completion, with a job
                            queued, and a submit during the drain
 slverr                     SLVERR on a reference and on a current burst, then a
@@ -151,16 +152,79 @@ quality                    Five frames each of a testsrc2 pan and a mandelbrot
                            samples a frame) and a mandelbrot zoom, RX 32, RY 16,
                            CAP 16, spatial and co-located on, comparing the
                            mean best cost with the exhaustive search
+sweep                      Random parameter sets on fixed seeds at widths 64
+                           to 400 and heights 64 to 300, every block size,
+                           window, cap, read limit, bit depth, reference
+                           count, predictor switch and early-exit threshold
+shadow                     Every parameter register and the cost table
+                           rewritten while one job runs and another waits,
+                           each job checked with its own parameters
+largest                    One 4096x2304 job on synthetic pictures, run by
+                           ``make test-long``
 =========================  ==================================================
 
 The ideal read traffic counts, for each reference and CTU row, the band rows
 64r - RY to 64r + 63 + RY clamped to the picture once, plus the current picture
 and each co-located beat once, in whole 32-byte beats.
 
-Cases Not Built Yet
-===================
+Block Sizes
+===========
 
-8x8, 32x32 and 64x64 blocks are rejected by the submit check. Their cases at
-the top level (every corner case in every block size, the 8x8 throughput
-measurement, and all samples at 1023 with 64x64 blocks) join the lists when
-they land.
+Every top-level scenario takes the block size of its jobs from the ``+block``
+plusarg (0 to 3 for 8x8 to 64x64, 16x16 when it is absent). The record
+checks, the expected block walk and the predicted vector of the cost check
+follow the job's block size. When a job is prepared, the model's own records
+go through the same independent checks as the design's records, so the model
+and the testbench are compared at each block size before any run.
+
+The scenarios below run at 8x8, 32x32 and 64x64 in the rows named
+``top_b8_``, ``top_b32_`` and ``top_b64_``. Their 16x16 rows are the ones
+listed in the Top-Level Tests section.
+
+=========================  ==================================================
+Scenario                   Purpose
+=========================  ==================================================
+pred_cif                   Bit-exact 352x288 with two references, predictors
+                           and the vector cost, three rows per size that
+                           cover each generator and both bit depths
+pred_hd                    Bit-exact 1280x720, one row per size
+wide                       1928-wide pictures, with two references at 32x32
+pred_outside               Co-located predictors outside the window
+flat, flat_pred            Every cost ties and the zero vector wins, without
+                           and with predictors
+slverr                     SLVERR in mid-stripe on reference 0 (8x8), the
+                           current picture (32x32) and reference 1 (64x64)
+field_inplace              Field read and written in place, partial CTUs
+sad_max                    Every sample 1023 against 0, where each whole
+                           64x64 block reaches SAD 4,190,208
+early                      Early exit that never, sometimes and always stops
+throughput (8x8)           3840x256 with two references, RX 64, RY 32, CAP
+                           16 and memory latency of 100 to 300 cycles, on
+                           each generator at 8 and 10 bits. Cycles per CTU
+                           over CTU rows 1 and 2 must not exceed 10,880.
+=========================  ==================================================
+
+The sweep rows pick the block size of each job from the ``+blocks`` plusarg
+(``0123`` for every size). ``top_sweep_16`` keeps to 16x16 blocks. The
+shadow rows take the block sizes of their three jobs from the same plusarg.
+
+Long Tests
+==========
+
+The rows of ``dv/tests/long.list`` run outside ``make test`` by ``make
+test-long``. Each runs one 4096x2304 job with two references, spatial and
+co-located predictors and the field write, with reference 0 the current
+noise picture moved by (3, -2) and reference 1 a gradient. The records and
+the output field are checked bit-exact against the model.
+
+The figures measured with three runs in parallel are listed below.
+
+===================  =====  ====  ==============  =========
+Row                  Block  Bits  Cycles per CTU  Wall time
+===================  =====  ====  ==============  =========
+long_largest_b8_10   8x8    10    3,968.6         154 s
+long_largest_b16_8   16x16  8     2,194.6         69 s
+long_largest_b16_10  16x16  10    2,271.4         75 s
+long_largest_b32_8   32x32  8     2,184.2         61 s
+long_largest_b64_10  64x64  10    2,311.9         62 s
+===================  =====  ====  ==============  =========

@@ -140,6 +140,8 @@ package kme_tb_env_pkg;
     string                input_dir  = "build/inputs";
     string                generator  = "testsrc2";
     int                   read_limit = 32;
+    int                   block      = `KME_BLK_16;
+    string                block_set  = "";
     bit                   two_ref;
     bit                   ten_bit;
     bit                   random_init;
@@ -158,6 +160,9 @@ package kme_tb_env_pkg;
       void'($value$plusargs("input_dir=%s", input_dir));
       void'($value$plusargs("gen=%s", generator));
       void'($value$plusargs("limit=%d", read_limit));
+      void'($value$plusargs("block=%d", block));
+      void'($value$plusargs("blocks=%s", block_set));
+      if (block_set == "") block_set = $sformatf("%0d", block);
       random_init = $test$plusargs("random_init");
       two_ref     = $test$plusargs("two_ref");
       ten_bit     = $test$plusargs("ten_bit");
@@ -169,6 +174,10 @@ package kme_tb_env_pkg;
 
     function longint cycle();
       return ctl.cycle;
+    endfunction
+
+    function int block_size();
+      return 8 << block;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -212,6 +221,7 @@ package kme_tb_env_pkg;
       job.ry     = 32;
       job.cap    = 16;
       job.limit  = read_limit;
+      job.mode   = block;
       job.two_ref   = two_ref;
       job.ten_bit   = ten_bit;
       job.high_bits = ten_bit;
@@ -312,6 +322,7 @@ package kme_tb_env_pkg;
 
       expect_job(job);
       sb.loaded = job;
+      sb.check_model(job);
       memory.fill(KME_PIC_CUR, job.cur.base, job.pitch, job.width, job.height, job.ten_bit,
                   job.high_bits);
       memory.fill(KME_PIC_REF0, job.ref0.base, job.pitch, job.width, job.height, job.ten_bit,

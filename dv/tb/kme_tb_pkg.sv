@@ -177,6 +177,14 @@ package kme_tb_pkg;
       return two_ref ? 2 : 1;
     endfunction
 
+    function int block_code();
+      return mode & 3;
+    endfunction
+
+    function int block_size();
+      return 8 << block_code();
+    endfunction
+
     function int sample_bytes();
       return ten_bit ? 2 : 1;
     endfunction
@@ -221,8 +229,9 @@ package kme_tb_pkg;
     endfunction
 
     function string describe();
-      return $sformatf("%s tag %0d %0dx%0d pitch %0d rx %0d ry %0d cap %0d limit %0d mode %02h early %0d",
-                       name, tag, width, height, pitch, rx, ry, cap, limit, mode_value(), early);
+      return $sformatf("%s tag %0d %0dx%0d block %0d pitch %0d rx %0d ry %0d cap %0d limit %0d mode %02h early %0d",
+                       name, tag, width, height, block_size(), pitch, rx, ry, cap, limit,
+                       mode_value(), early);
     endfunction
   endclass
 
@@ -268,10 +277,11 @@ package kme_tb_pkg;
   function automatic void expect_job(kme_tb_job job);
     int count;
     int w0, w1, w2, w3;
+    int size = job.block_size();
 
     load_job(job);
     if (job.coloc) load_field(job);
-    count = kme_model_run(int'(`KME_BLK_16), job.two_ref, job.rx, job.ry, job.cap, job.early,
+    count = kme_model_run(job.block_code(), job.two_ref, job.rx, job.ry, job.cap, job.early,
                           job.spatial, job.coloc, job.tag);
     if (count < 0)
       fail($sformatf("model refused %s", job.describe()));
@@ -297,11 +307,11 @@ package kme_tb_pkg;
     job.blocks_ref.delete();
     for (int cy = 0; cy < ceil_div(job.height, 64); cy++)
       for (int cx = 0; cx < ceil_div(job.width, 64); cx++)
-        for (int bi = 0; bi < 4; bi++)
-          for (int bj = 0; bj < 4; bj++)
+        for (int bi = 0; bi < 64 / size; bi++)
+          for (int bj = 0; bj < 64 / size; bj++)
             for (int r = 0; r < job.refs(); r++) begin
-              int bx = 64 * cx + 16 * bj;
-              int by = 64 * cy + 16 * bi;
+              int bx = 64 * cx + size * bj;
+              int by = 64 * cy + size * bi;
               if (bx < job.width && by < job.height) begin
                 job.blocks_x.push_back(bx);
                 job.blocks_y.push_back(by);
@@ -630,7 +640,8 @@ package kme_tb_pkg;
     // check does not lean on the model's predictor rules
     function void predict(kme_tb_job job, int ref_index, int bx, int by, output int pmvx,
                           output int pmvy);
-      int places[3][2] = '{'{-16, 0}, '{0, -16}, '{16, -16}};
+      int size = job.block_size();
+      int places[3][2] = '{'{-1, 0}, '{0, -1}, '{1, -1}};
       int xs[3] = '{0, 0, 0};
       int ys[3] = '{0, 0, 0};
 
@@ -638,9 +649,9 @@ package kme_tb_pkg;
       pmvy = 0;
       if (!job.spatial) return;
       foreach (places[k]) begin
-        int nx = bx + places[k][0];
-        int ny = by + places[k][1];
-        int key = ref_index << 24 | (ny / 16) << 12 | nx / 16;
+        int nx = bx + size * places[k][0];
+        int ny = by + size * places[k][1];
+        int key = mv_key(job, ref_index, nx, ny);
         if (nx >= 0 && ny >= 0 && nx < job.width && job.seen_mv.exists(key)) begin
           xs[k] = job.seen_mv[key] >>> 16;
           ys[k] = int'($signed(16'(job.seen_mv[key])));
@@ -650,18 +661,50 @@ package kme_tb_pkg;
       pmvy = median3(ys[0], ys[1], ys[2]);
     endfunction
 
+    function int mv_key(kme_tb_job job, int ref_index, int bx, int by);
+      return ref_index << 24 | (by / job.block_size()) << 12 | bx / job.block_size();
+    endfunction
+
     // The checks that need no search come first, so a mismatch with the
     // model shows whether the design or the model broke an invariant.
     function void check_record(kme_tb_job job, bit [127:0] beat);
       int index = job.received;
-      int ref_index, mvx, mvy, sad, cost, bx, by, pmvx, pmvy;
+      int mvx = int'($signed(beat[`KME_B_MV_X]));
+      int mvy = int'($signed(beat[`KME_B_MV_Y]));
 
       if (index >= job.records.size())
         fail($sformatf("%s: record %0d past the %0d expected: %h",
                        job.name, index, job.records.size(), beat));
+      select(job);
+      check_invariants(job, index, beat);
+
+      // Model sequence
+      if (beat !== job.records[index])
+        fail($sformatf("%s: record %0d block (%0d,%0d) reference %0d\n  expected %h\n  seen     %h",
+                       job.name, index, job.blocks_x[index], job.blocks_y[index],
+                       job.blocks_ref[index], job.records[index], beat));
+
+      job.cost_sum += int'(beat[`KME_B_COST]);
+      if (beat[`KME_B_CAP])   job.cap_flags++;
+      if (beat[`KME_B_EDGE])  job.edge_flags++;
+      if (beat[`KME_B_EARLY]) job.early_flags++;
+      if (mvx == 0 && mvy == 0) job.zero_vectors++;
+    endfunction
+
+    // The model's own records go through the same checks when a job is
+    // prepared, so a fault of the model shows before the design runs.
+    function void check_model(kme_tb_job job);
+      job.seen_mv.delete();
+      foreach (job.records[i]) check_invariants(job, i, job.records[i]);
+      job.seen_mv.delete();
+    endfunction
+
+    // Record fields, position, flags, window, SAD, cost and convergence
+    function void check_invariants(kme_tb_job job, int index, bit [127:0] beat);
+      int size = job.block_size();
+      int ref_index, mvx, mvy, sad, cost, bx, by, pmvx, pmvy;
 
       // Fields and block position
-      select(job);
       ref_index = int'(beat[`KME_B_REF]);
       bx   = int'(beat[`KME_B_BLOCK_X]);
       by   = int'(beat[`KME_B_BLOCK_Y]);
@@ -669,8 +712,9 @@ package kme_tb_pkg;
       mvy  = int'($signed(beat[`KME_B_MV_Y]));
       sad  = int'(beat[`KME_B_SAD]);
       cost = int'(beat[`KME_B_COST]);
-      if (beat[`KME_B_BLOCK] != `KME_BLK_16 || beat[`KME_B_TAG] != job.tag[15:0] ||
-          beat[15:8] != 0 || beat[95:94] != 0 || beat[127:119] != 0)
+      if (beat[`KME_B_TYPE] != `KME_TYPE_RECORD || beat[`KME_B_BLOCK] != job.block_code() ||
+          beat[`KME_B_TAG] != job.tag[15:0] || beat[15:8] != 0 || beat[95:94] != 0 ||
+          beat[127:119] != 0)
         fail($sformatf("%s: record %0d has a wrong fixed field: %h", job.name, index, beat));
       if (bx != job.blocks_x[index] || by != job.blocks_y[index] ||
           ref_index != job.blocks_ref[index])
@@ -688,13 +732,13 @@ package kme_tb_pkg;
       if (abs_int(mvx) > job.rx || abs_int(mvy) > job.ry)
         fail($sformatf("%s: record %0d vector (%0d,%0d) outside the window", job.name, index,
                        mvx, mvy));
-      if (sad != kme_model_direct_sad(ref_index, bx, by, 16, mvx, mvy))
+      if (sad != kme_model_direct_sad(ref_index, bx, by, size, mvx, mvy))
         fail($sformatf("%s: record %0d SAD %0d, direct SAD %0d", job.name, index, sad,
-                       kme_model_direct_sad(ref_index, bx, by, 16, mvx, mvy)));
-      if (cost != kme_model_direct_cost(ref_index, bx, by, 16, mvx, mvy, pmvx, pmvy))
+                       kme_model_direct_sad(ref_index, bx, by, size, mvx, mvy)));
+      if (cost != kme_model_direct_cost(ref_index, bx, by, size, mvx, mvy, pmvx, pmvy))
         fail($sformatf("%s: record %0d cost %0d, direct cost %0d with pmv (%0d,%0d)", job.name,
-                       index, cost, kme_model_direct_cost(ref_index, bx, by, 16, mvx, mvy, pmvx,
-                                                          pmvy), pmvx, pmvy));
+                       index, cost, kme_model_direct_cost(ref_index, bx, by, size, mvx, mvy,
+                                                          pmvx, pmvy), pmvx, pmvy));
 
       // A converged search has seen every small-diamond neighbor in the
       // window, so this holds whenever CAP is clear, EDGE or not.
@@ -705,24 +749,13 @@ package kme_tb_pkg;
           int nx = mvx + dx[k];
           int ny = mvy + dy[k];
           if (abs_int(nx) <= job.rx && abs_int(ny) <= job.ry &&
-              kme_model_direct_cost(ref_index, bx, by, 16, nx, ny, pmvx, pmvy) < cost)
+              kme_model_direct_cost(ref_index, bx, by, size, nx, ny, pmvx, pmvy) < cost)
             fail($sformatf("%s: record %0d at (%0d,%0d) cost %0d, neighbor (%0d,%0d) costs less",
                            job.name, index, mvx, mvy, cost, nx, ny));
         end
       end
 
-      // Model sequence
-      if (beat !== job.records[index])
-        fail($sformatf("%s: record %0d block (%0d,%0d) reference %0d\n  expected %h\n  seen     %h",
-                       job.name, index, job.blocks_x[index], job.blocks_y[index],
-                       job.blocks_ref[index], job.records[index], beat));
-
-      job.seen_mv[ref_index << 24 | (by / 16) << 12 | bx / 16] = mvx << 16 | (mvy & 'hFFFF);
-      job.cost_sum += cost;
-      if (beat[`KME_B_CAP])   job.cap_flags++;
-      if (beat[`KME_B_EDGE])  job.edge_flags++;
-      if (beat[`KME_B_EARLY]) job.early_flags++;
-      if (mvx == 0 && mvy == 0) job.zero_vectors++;
+      job.seen_mv[mv_key(job, ref_index, bx, by)] = mvx << 16 | (mvy & 'hFFFF);
     endfunction
 
     function void check_trailer(kme_tb_job job, bit [127:0] beat);

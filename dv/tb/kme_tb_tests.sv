@@ -178,7 +178,7 @@ package kme_tb_tests_pkg;
       names = '{"width 56", "width 4104", "width 100", "height 63", "height 2305",
                 "rx 7", "rx 65", "ry 7", "ry 33", "cap 0", "cap 33", "limit 0", "limit 33",
                 "cur base 64", "ref0 base 32", "pitch 192", "pitch below width",
-                "block 8x8", "block 32x32", "block 64x64", "ref1 base 64 with two refs",
+                "ref1 base 64 with two refs",
                 "10-bit pitch below twice the width", "field read base 16",
                 "field read pitch 144", "field read pitch below the units",
                 "field write base 8", "field write pitch below the units",
@@ -209,16 +209,13 @@ package kme_tb_tests_pkg;
           14: bad.ref0.base = good.ref0.base + 32;
           15: bad.pitch  = 192;
           16: begin bad.width = 256; bad.pitch = 128; end
-          17: bad.mode   = 0;
-          18: bad.mode   = 2;
-          19: bad.mode   = 3;
-          20: begin bad.two_ref = 1; bad.ref1_base = good.ref0.base + 64; end
-          21: begin bad.ten_bit = 1; bad.width = 128; bad.pitch = 128; end
-          22: begin bad.coloc = 1; bad.frd_base += 16; end
-          23: begin bad.coloc = 1; bad.width = 256; bad.pitch = 256; bad.field_pitch = 144; end
-          24: begin bad.coloc = 1; bad.width = 264; bad.pitch = 384; bad.field_pitch = 128; end
-          25: begin bad.field_wr = 1; bad.fwr_base += 8; end
-          26: begin bad.field_wr = 1; bad.width = 512; bad.pitch = 512; bad.field_pitch = 224; end
+          17: begin bad.two_ref = 1; bad.ref1_base = good.ref0.base + 64; end
+          18: begin bad.ten_bit = 1; bad.width = 128; bad.pitch = 128; end
+          19: begin bad.coloc = 1; bad.frd_base += 16; end
+          20: begin bad.coloc = 1; bad.width = 256; bad.pitch = 256; bad.field_pitch = 144; end
+          21: begin bad.coloc = 1; bad.width = 264; bad.pitch = 384; bad.field_pitch = 128; end
+          22: begin bad.field_wr = 1; bad.fwr_base += 8; end
+          23: begin bad.field_wr = 1; bad.width = 512; bad.pitch = 512; bad.field_pitch = 224; end
           default: begin
             bad.coloc       = 1;
             bad.field_wr    = 1;
@@ -444,6 +441,10 @@ package kme_tb_tests_pkg;
       prepare(drained);
       run_job(drained);
       wait_records(drained, 40);
+
+      // At 8x8 the first 40 records can arrive while no read is in flight,
+      // so the abort also waits for one
+      while (memory.in_flight == 0 && drained.status < 0) tick();
       drained.allowed = ALLOW_ABORTED;
       abort(0);
       memory.error_all = 1;
@@ -1839,6 +1840,7 @@ package kme_tb_tests_pkg;
     // -------------------------------------------------------------------------
     task test_flat_pred();
       kme_tb_job jobs[3];
+      kme_tb_job queued[$];
 
       foreach (jobs[i]) begin
         jobs[i] = new_job($sformatf("flat_pred_%0d", i), 200 - 64 * i, 136);
@@ -1850,7 +1852,8 @@ package kme_tb_tests_pkg;
         random_field(jobs[i], 0);
         prepare(jobs[i]);
       end
-      run_queued(jobs, "flat pictures with predictors");
+      foreach (jobs[i]) queued.push_back(jobs[i]);
+      run_queued(queued, "flat pictures with predictors");
       foreach (jobs[i])
         if (jobs[i].zero_vectors != jobs[i].count || jobs[i].cap_flags != 0)
           fail($sformatf("%s: %0d of %0d vectors zero, %0d cap flags", jobs[i].name,
@@ -1862,6 +1865,10 @@ package kme_tb_tests_pkg;
     // -------------------------------------------------------------------------
     task test_sad_max();
       kme_tb_job jobs[2];
+      kme_tb_job queued[$];
+      int        size         = block_size();
+      int        whole        = 1023 * size * size;
+      int        whole_blocks = 0;
 
       foreach (jobs[i]) begin
         jobs[i] = new_job($sformatf("sad_max_%0d", i), i ? 72 : 136, i ? 136 : 72);
@@ -1875,17 +1882,21 @@ package kme_tb_tests_pkg;
         random_field(jobs[i], 20);
         prepare(jobs[i]);
       end
-      run_queued(jobs, "widest SADs");
+      foreach (jobs[i]) queued.push_back(jobs[i]);
+      run_queued(queued, "widest SADs");
       foreach (jobs[i])
         foreach (jobs[i].records[r]) begin
           int bx   = int'(jobs[i].records[r][`KME_B_BLOCK_X]);
           int by   = int'(jobs[i].records[r][`KME_B_BLOCK_Y]);
-          int full = 1023 * (jobs[i].width - bx < 16 ? jobs[i].width - bx : 16) *
-                     (jobs[i].height - by < 16 ? jobs[i].height - by : 16);
+          int full = 1023 * (jobs[i].width - bx < size ? jobs[i].width - bx : size) *
+                     (jobs[i].height - by < size ? jobs[i].height - by : size);
           if (int'(jobs[i].records[r][`KME_B_SAD]) != full)
             fail($sformatf("%s: record %0d SAD %0d, expected %0d", jobs[i].name, r,
                            jobs[i].records[r][`KME_B_SAD], full));
+          if (full == whole) whole_blocks++;
         end
+      $display("[tb] sad_max %0dx%0d: %0d records at SAD %0d", size, size, whole_blocks, whole);
+      if (whole_blocks == 0) fail($sformatf("sad_max: no record reaches SAD %0d", whole));
     endtask
 
     // -------------------------------------------------------------------------
@@ -1986,6 +1997,7 @@ package kme_tb_tests_pkg;
     // -------------------------------------------------------------------------
     task test_early();
       kme_tb_job jobs[3];
+      kme_tb_job queued[$];
       int        costs[$];
 
       foreach (jobs[i]) begin
@@ -2005,7 +2017,8 @@ package kme_tb_tests_pkg;
         expect_job(jobs[i]);
         sb.loaded = jobs[i];
       end
-      run_queued(jobs, "early exit");
+      foreach (jobs[i]) queued.push_back(jobs[i]);
+      run_queued(queued, "early exit");
       if (jobs[0].early_flags != 0)
         fail($sformatf("early_never: %0d early flags", jobs[0].early_flags));
       if (jobs[1].early_flags == 0 || jobs[1].early_flags == jobs[1].count)
@@ -2136,7 +2149,8 @@ package kme_tb_tests_pkg;
       kme_tb_job job;
       real       per_ctu;
       real       traffic;
-      string     depth = ten_bit ? "10" : "8";
+      string     depth  = ten_bit ? "10" : "8";
+      real       target = block == `KME_BLK_8 ? 10880.0 : 2720.0;
 
       memory.lat_min     = 100;
       memory.lat_max     = 300;
@@ -2147,7 +2161,7 @@ package kme_tb_tests_pkg;
       memory.bvalid_pct  = 100;
       sink.ready_pct     = 100;
 
-      job = new_job($sformatf("throughput_%s_%s", generator, depth), 3840, 256);
+      job = new_job($sformatf("throughput_%s_%s_%0d", generator, depth, block_size()), 3840, 256);
       use_file(job, generator, 1, 0);
       use_features(job, 1, 1, 1, 1);
       job.rx  = 64;
@@ -2161,12 +2175,12 @@ package kme_tb_tests_pkg;
 
       per_ctu = real'(job.row_end[2] - job.row_end[0]) / real'(2 * ceil_div(job.width, 64));
       traffic = real'(job.read_bytes) / real'(job.ideal_bytes());
-      $display("[tb] throughput %s %s-bit: %.1f cycles per CTU over CTU rows 1 and 2 (target 2720)",
-               generator, depth, per_ctu);
+      $display("[tb] throughput %s %s-bit %0dx%0d: %.1f cycles per CTU over CTU rows 1 and 2 (target %.0f)",
+               generator, depth, block_size(), block_size(), per_ctu, target);
       $display("[tb] traffic %s %s-bit: %0d bytes read, ideal %0d, %.3f of ideal (target 1.15)",
                generator, depth, job.read_bytes, job.ideal_bytes(), traffic);
-      if (per_ctu > 2720.0)
-        fail($sformatf("throughput: %.1f cycles per CTU, above 2720", per_ctu));
+      if (per_ctu > target)
+        fail($sformatf("throughput: %.1f cycles per CTU, above %.0f", per_ctu, target));
       if (traffic > 1.15)
         fail($sformatf("traffic: %.3f of ideal, above 1.15", traffic));
     endtask
@@ -2216,6 +2230,204 @@ package kme_tb_tests_pkg;
                clip, figure);
       if (figure > 1.05)
         fail($sformatf("quality %s: %.3f of exhaustive search, above 1.05", clip, figure));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Random parameter sets at small sizes, every block size
+    // -------------------------------------------------------------------------
+    function int pick_block();
+      int index = $urandom_range(block_set.len() - 1);
+      return block_set[index] - "0";
+    endfunction
+
+    // EARLY off, at one past a cost that the model reports, or anywhere
+    function void pick_early(kme_tb_job job);
+      int costs[$];
+      int choice = $urandom_range(9);
+
+      if (choice < 4) return;
+      foreach (job.records[r]) costs.push_back(int'(job.records[r][`KME_B_COST]));
+      costs.sort();
+      case (choice)
+        4, 5, 6: job.early = costs[$urandom_range(costs.size() - 1)] + 1;
+        7:       job.early = $urandom_range('h7F_FFFF, 1);
+        8:       job.early = 1;
+        default: job.early = 'h7F_FFFF;
+      endcase
+      expect_job(job);
+      sb.loaded = job;
+    endfunction
+
+    // A read limit of four bursts or fewer gets a picture of at most 160x128
+    // to bound the run time.
+    task test_sweep();
+      int        jobs     = 12;
+      int        shown[4] = '{0, 0, 0, 0};
+      kme_tb_job previous = null;
+
+      void'($value$plusargs("jobs=%d", jobs));
+      for (int i = 0; i < jobs; i++) begin
+        kme_tb_job job;
+        int        limit  = $urandom_range(32, 1);
+        bit        clip   = limit > 4 && $urandom_range(7) == 0;
+        int        width  = clip ? 352 : 64 + 8 * $urandom_range(limit <= 4 ? 12 : 42);
+        int        height = clip ? 288 : 64 + $urandom_range(limit <= 4 ? 64 : 236);
+
+        job = new_job($sformatf("sweep_%0d", i), width, height);
+        job.mode = pick_block();
+        if (clip) begin
+          string names[3] = '{"testsrc2", "mandelbrot", "noise"};
+          int    frame    = $urandom_range(2);
+          use_file(job, names[$urandom_range(2)], frame, (frame + 1 + $urandom_range(1)) % 3);
+        end else begin
+          case ($urandom_range(4))
+            0: use_synth(job, KME_SYN_NOISE, $urandom_range(1000), $urandom_range(1000));
+            1: use_synth(job, KME_SYN_GRADIENT, $urandom_range(100), $urandom_range(100));
+            2: use_synth(job, KME_SYN_FLAT, $urandom_range(255), $urandom_range(255));
+            default: use_shifted_noise(job, $urandom_range(1000), $urandom_range(24) - 12,
+                                       $urandom_range(12) - 6);
+          endcase
+        end
+        use_features(job, $urandom_range(1), $urandom_range(1), $urandom_range(1),
+                     $urandom_range(1));
+        job.ten_bit   = $urandom_range(1);
+        job.high_bits = job.ten_bit && $urandom_range(1);
+        job.rx    = $urandom_range(64, 8);
+        job.ry    = $urandom_range(32, 8);
+        job.cap   = $urandom_range(32, 1);
+        job.limit = limit;
+        job.pitch = 128 * ceil_div(job.width * job.sample_bytes(), 128) + 128 * $urandom_range(2);
+        case ($urandom_range(3))
+          0:       shape_costs(job, $urandom_range(8));
+          1:       foreach (job.cost[k]) job.cost[k] = $urandom_range('hFFFF);
+          default: random_costs(job, $urandom_range(40));
+        endcase
+        if (job.coloc) begin
+          if (previous != null && previous.field_wr && previous.width == width &&
+              previous.height == height)
+            chain_field(job, previous);
+          else
+            random_field(job, $urandom_range(30));
+        end
+        job.in_place = job.coloc && job.field_wr && $urandom_range(1);
+        prepare(job);
+        pick_early(job);
+        shown[job.block_code()]++;
+
+        while (sb.pending.size() >= 3) tick();
+        sink.ready_pct = $urandom_range(3) == 0 ? $urandom_range(20, 2) : $urandom_range(100, 20);
+        write_job(job, $urandom_range(3) == 0, 1);
+        submit(job);
+        previous = job;
+      end
+      check_end("parameter sweep");
+      note($sformatf("sweep: %0d jobs at 8x8, %0d at 16x16, %0d at 32x32, %0d at 64x64", shown[0],
+                     shown[1], shown[2], shown[3]));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Register rewrites while one job runs and another waits
+    // -------------------------------------------------------------------------
+    // Random values go to every parameter register and the cost table until
+    // the running job ends. Each job is checked against its own parameters,
+    // and any read of the scribbled bases fails in the memory model.
+    task scribble(kme_tb_job running, kme_tb_job queued, output int rounds);
+      logic [11:0] addrs[$];
+      int          value;
+
+      addrs = '{`KME_REG_CUR_BASE_LO, `KME_REG_CUR_BASE_HI, `KME_REG_REF0_BASE_LO,
+                `KME_REG_REF0_BASE_HI, `KME_REG_REF1_BASE_LO, `KME_REG_REF1_BASE_HI,
+                `KME_REG_FRD_BASE_LO, `KME_REG_FRD_BASE_HI, `KME_REG_FWR_BASE_LO,
+                `KME_REG_FWR_BASE_HI, `KME_REG_PIC_PITCH, `KME_REG_FIELD_PITCH,
+                `KME_REG_PIC_SIZE, `KME_REG_MODE, `KME_REG_RANGE, `KME_REG_SEARCH,
+                `KME_REG_EARLY, `KME_REG_TAG, `KME_REG_AXI_CFG};
+      for (int i = 0; i < 32; i++) addrs.push_back(`KME_REG_COST_BASE + 12'(4 * i));
+
+      rounds = 0;
+      while (running.status < 0) begin
+        addrs.shuffle();
+        foreach (addrs[i]) begin
+          if (running.status >= 0) break;
+          reg_write(addrs[i], $urandom, $urandom_range(2) == 0 ? 0 : -1);
+        end
+        reg_read(`KME_REG_STATUS, value);
+        if (running.status < 0 && value[`KME_STS_QUEUE] != (queued != null ? 1 : 0))
+          fail($sformatf("shadow: STATUS %h while %s runs", value, running.name));
+        rounds++;
+      end
+      note($sformatf("shadow: %0d rounds of register writes while %s ran%s", rounds,
+                     running.name, queued != null ? {" and ", queued.name, " waited"} : ""));
+    endtask
+
+    task test_shadow();
+      kme_tb_job jobs[3];
+      int        rounds[3];
+
+      jobs[0] = new_job("shadow_running", 352, 288);
+      use_file(jobs[0], generator, 1, 0);
+      use_features(jobs[0], 1, 1, 1, 1);
+      jobs[0].rx    = 40;
+      jobs[0].ry    = 20;
+      jobs[0].cap   = 12;
+      jobs[0].limit = 24;
+
+      jobs[1] = new_job("shadow_queued", 200, 136);
+      use_shifted_noise(jobs[1], 2500, 3, -2);
+      use_features(jobs[1], 0, 1, 0, 1);
+      jobs[1].ten_bit   = 1;
+      jobs[1].high_bits = 1;
+      jobs[1].rx    = 13;
+      jobs[1].ry    = 9;
+      jobs[1].cap   = 5;
+      jobs[1].limit = 7;
+
+      jobs[2] = new_job("shadow_third", 264, 200);
+      use_synth(jobs[2], KME_SYN_GRADIENT, 7, 29);
+      use_features(jobs[2], 1, 0, 1, 1);
+      jobs[2].in_place = 1;
+      jobs[2].cap   = 32;
+      jobs[2].limit = 6;
+
+      foreach (jobs[i]) begin
+        jobs[i].mode = block_set[i % block_set.len()] - "0";
+        random_costs(jobs[i], 2 + 3 * i);
+        prepare(jobs[i]);
+      end
+      jobs[1].early = int'(jobs[1].records[jobs[1].records.size() / 2][`KME_B_COST]);
+      expect_job(jobs[1]);
+      sb.loaded = jobs[1];
+
+      // Running and queued, then running with the third queued, then alone
+      run_job(jobs[0]);
+      write_job(jobs[1], 0, 1);
+      submit(jobs[1]);
+      scribble(jobs[0], jobs[1], rounds[0]);
+      write_job(jobs[2], 1, 1);
+      submit(jobs[2]);
+      scribble(jobs[1], jobs[2], rounds[1]);
+      scribble(jobs[2], null, rounds[2]);
+      check_end("shadow updates");
+      if (rounds[0] == 0 || rounds[1] == 0)
+        fail("shadow: no register was rewritten while a job was queued");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Largest picture
+    // -------------------------------------------------------------------------
+    // Synthetic pictures keep the inputs small: reference 0 is the current
+    // noise moved by (3, -2), reference 1 a gradient.
+    task test_largest();
+      kme_tb_job job = new_job($sformatf("largest_%0d", block_size()), 4096, 2304);
+
+      use_shifted_noise(job, 4096, 3, -2);
+      job.ref1.kind = KME_SYN_GRADIENT;
+      job.ref1.seed = 17;
+      use_features(job, 1, 1, 1, 1);
+      random_costs(job, 3);
+      random_field(job, 5);
+      prepare(job);
+      run_job(job);
+      check_end("largest picture");
     endtask
 
     // -------------------------------------------------------------------------
@@ -2273,6 +2485,9 @@ package kme_tb_tests_pkg;
         "random_full":  test_random_full();
         "throughput":   test_throughput();
         "quality":      test_quality();
+        "sweep":        test_sweep();
+        "shadow":       test_shadow();
+        "largest":      test_largest();
         default:        fail($sformatf("unknown test '%s'", test_name));
       endcase
 
