@@ -314,22 +314,34 @@ word index), ``wr_en`` and a pair. It writes ring rows wr_row to
 wr_row + wr_count - 1 (mod 128), the lower word of the pair to word ``wr_word``
 when ``wr_en[0]`` is set and the upper word to ``wr_word`` + 1 when
 ``wr_en[1]`` is set. One ring row is written per write cycle. Entries wait in a
-landing FIFO. A read is served in every cycle that has one, unless the FIFO
-holds more than half its depth, in which case a write is done and
-``rd_ready`` is low.
+landing FIFO.
 
 Reads
 -----
 
 A read of origin (``rd_x``, ``rd_y``) returns the tile whose sample (i, j) is
 ring sample (rd_x + j, rd_y + i) on ``rs_tile``, with ``rs_tag``, exactly
-``KME_WIN_RD_LAT`` cycles after the request transfer. It uses word rd_x >> 4
-when ``rd_use[0]`` is set and word (rd_x >> 4) + 1 when ``rd_use[1]`` is set.
-The requester sets ``rd_use[1]`` only when rd_x mod 16 is not zero. Samples of
-unused words are zero. A neighborhood read of a context whose center sits at
--RX in the leftmost block column can start two samples left of extended x 0.
-``rd_x`` then wraps modulo 8192, only the upper word is used, and the guard
-compares word indices modulo 512.
+``KME_WIN_RD_LAT`` (3) cycles after the request transfer. It uses word
+rd_x >> 4 when ``rd_use[0]`` is set and word (rd_x >> 4) + 1 when ``rd_use[1]``
+is set. The requester sets ``rd_use[1]`` only when rd_x mod 16 is not zero.
+Samples of unused words are zero. A neighborhood read of a context whose
+center sits at -RX in the leftmost block column can start two samples left of
+extended x 0. ``rd_x`` then wraps modulo 8192, only the upper word is used, and
+the guard compares word indices modulo 512.
+
+The read pipeline has three stages. A transferred request is registered at the
+window input, and the banks are addressed from that register in the next
+cycle. The bank data is aligned and registered in the cycle after. The choice
+between a read and a write of the banks is therefore made from registers: a
+registered read takes the banks, and otherwise the head of the landing FIFO is
+written when the FIFO is not empty. ``rd_ready`` is high while the FIFO holds
+at most half its depth, so a FIFO over half full gets a write cycle within one
+cycle.
+
+A read reaches the banks one cycle after the guard check at its transfer.
+This is safe because a word that is released in the transfer cycle can be
+written again only after a claim and a landing write, and such a write reaches
+the banks two cycles after the transfer at the earliest.
 
 Column guard
 ------------
@@ -337,6 +349,8 @@ Column guard
 The guard keeps a band number and the word indices lo <= mid <= hi with
 hi - lo <= 16. Words in [lo, mid) are resident. Words in [mid, hi) are being
 filled.
+
+The commands are listed below.
 
 ==============  ===========================================================
 Command         Effect
@@ -352,35 +366,54 @@ job_clear       band 0, lo, mid and hi 0
 
 A restart never comes with a claim, a land or a land still held back, and
 ``job_clear`` also empties the landing FIFO. Reads accepted before
-``job_clear`` still return their tiles. The hazard rule, checked by assertions in ``kme_window_sva``, is: a read uses
-only words in [lo, mid), a write goes only to words in [mid, hi), and
+``job_clear`` still return their tiles. The hazard rule, checked by assertions
+in ``kme_window_sva`` at the read transfer and at the bank write, is: a read
+uses only words in [lo, mid), a write goes only to words in [mid, hi), and
 hi - lo never exceeds 16.
 
 Current CTU buffer
 ------------------
 
-``kme_cur_buf`` holds four slots of 64x64 containers in 16 banks, one per row mod
-16. Row y and tile column c of slot s are at bank y mod 16, address
+``kme_cur_buf`` holds four slots of 64x64 containers in 16 banks, one per row
+mod 16. Row y and tile column c of slot s are at bank y mod 16, address
 {s, y >> 4, c}. A write entry holds slot, row, the tile column ``wr_tcol`` of
 the lower word and ``wr_en``. The upper word goes to tile column
 ``wr_tcol`` + 1. A read returns the tile (``rd_trow``, ``rd_tcol``) of a slot
-``KME_CB_RD_LAT`` cycles after the request transfer. A read is not accepted
-while writes to its slot are waiting. ``slot_full[s]`` rises the cycle after
-``fill_done`` for slot s and falls the cycle after ``release_valid`` for it.
+``KME_CB_RD_LAT`` (3) cycles after the request transfer. Like the window, the
+buffer registers a transferred request at its input and addresses the banks
+from that register, so a registered read takes the banks and a write goes in
+every other cycle that has one. A read is not accepted while writes to its
+slot are waiting. ``slot_full[s]`` rises the cycle after ``fill_done`` for
+slot s and falls the cycle after ``release_valid`` for it.
 
 SAD Array
 =========
 
-``kme_sad_array`` takes one tile pair per cycle and never stalls. It computes the
-256 masked absolute differences, the sixteen 4x4 sums, the four 8x8 quadrant
-sums and the tile sum. ``in_first`` starts a candidate's accumulation and
-``in_last`` ends it. Tiles of one candidate may have bubbles between them and
-never interleave with another candidate. For a single-tile candidate
+``kme_sad_array`` takes one tile pair per cycle and never stalls. It computes
+the 256 masked absolute differences, the sixteen 4x4 sums, the four 8x8
+quadrant sums and the tile sum. ``in_first`` starts a candidate's accumulation
+and ``in_last`` ends it. Tiles of one candidate may have bubbles between them
+and never interleave with another candidate. For a single-tile candidate
 ``in_first`` and ``in_last`` are both set. With ``in_quad_en`` the candidate's
 SAD is quadrant ``in_quad`` (0 top-left, 1 top-right, 2 bottom-left,
-3 bottom-right) of its single tile. ``out_valid`` pulses ``KME_SAD_LAT``
+3 bottom-right) of its single tile. ``out_valid`` pulses ``KME_SAD_LAT`` (6)
 cycles after each ``in_last`` tile with that tile's ``in_tag``, the SAD and
 the cost, which is the SAD plus the ``in_vcost`` given with the last tile.
+
+Every input of the array comes from a register in the issue stage, so the
+first stage holds only the 10-bit subtract, the absolute value and the mask.
+The stages are listed below.
+
+=====  =================================================  ===============
+Stage  Function                                           Widest adder
+=====  =================================================  ===============
+1      Masked absolute differences                        10 bits
+2      Row sums of four inside each 4x4 group             12 bits
+3      4x4 group sums                                     14 bits
+4      8x8 quadrant sums                                  16 bits
+5      Tile sum and quadrant select                       18 bits
+6      Accumulation and cost                              23 bits
+=====  =================================================  ===============
 
 Reuse Registers
 ===============
@@ -578,15 +611,48 @@ are not used, and every point, predictor or diamond, is read from the window
 as a tile stream (see Tile streams). The reference register of a context is
 reset, because it selects which window's responses the context sees.
 
+The context is split into three modules. ``kme_search_ctx`` holds the state
+machine, the scan, the best point and the neighborhood loads.
+``kme_search_ctx_pred`` registers the predictor answer and gives the round
+point for the scan index and for the index of a returned result.
+``kme_search_ctx_geom`` derives the tile origin, the window words, the last
+tile column and row and their sample masks from the block position.
+
+Block mode
+----------
+
+``kme_search`` loads the job's block size into registers with ``job_clear``
+and decodes it there into a stream bit (32x32 and 64x64) and a quadrant bit
+(8x8). The contexts, the issue stage and the current CTU buffer port take the
+block size from these registers, never from the job entry, because the job
+entry bits fan out to the whole operand select.
+
 Issue
 -----
 
 In 8x8 and 16x16 modes the issue stage takes, each cycle, the next context in
 round-robin order that has a point ready and whose operand source is free. The
-operands reach the SAD array two cycles after issue, whichever source they
-come from. The loop from issue to the context's best-cost update is at most 12
-cycles. The vector cost is looked up in the cost table during the two operand
-cycles.
+operands reach the SAD array four cycles after issue, whichever source they
+come from. The stages are listed below.
+
+=====  ===============================================================
+Cycle  Step
+=====  ===============================================================
+0      Issue. The window read transfers, and the context latches the
+       reuse select.
+1      The window addresses its banks from the registered read, and
+       the sample mask is formed.
+2      The window aligns the bank data, and the reuse registers see
+       the select.
+3      The window tile, the current CTU buffer tile and the reuse tile
+       arrive. The operands are selected into registers, and the cost
+       table is read.
+4      The SAD array's difference stage.
+=====  ===============================================================
+
+The result of a point returns from the SAD array 10 cycles after issue, and
+the context's best cost is updated in the next cycle, so the loop from issue to
+the best-cost update is 11 cycles. The bound for this loop is 12 cycles.
 
 Bits 1:0 of every read and SAD tag name the context. Window tags also carry a
 neighborhood-read flag and the tile position in bits 4:2, and SAD tags carry
@@ -608,7 +674,7 @@ Tile streams
 A point of a 32x32 or 64x64 block is a stream of 4 or 16 tiles. Tile (ti, tj)
 pairs the window read at the point origin plus (16*tj, 16*ti) with the
 current tile (trow + ti, tcol + tj) of the CTU's slot. Both reads transfer in
-the issue cycle, and both return two cycles later (``KME_WIN_RD_LAT`` and
+the issue cycle, and both return three cycles later (``KME_WIN_RD_LAT`` and
 ``KME_CB_RD_LAT``). Tiles that lie wholly outside the picture are skipped, so
 the stream runs over the tile columns and rows up to the last one inside the
 picture, in raster order. The window read uses the lower word, and the upper

@@ -158,3 +158,22 @@ the row says so.
      - Low
      - The README states both, and the throughput tests run at both depths.
      - Top-level throughput scenarios at 8 and 10 bits on each generator.
+   * - Synthesis at 3.0 ns showed the issue grant of a context, through the
+       round-robin pick, the stream and neighborhood selects and the window's
+       row and word address logic, reaching the 32 window macro address pins
+       in one cycle (34 cells, -2,171 ps before buffering). The job entry's
+       block bits and the operand select fed the SAD difference stage
+       directly (23 cells, fanout 254).
+     - High
+     - The window and the current CTU buffer register each accepted read at
+       their input and address the banks from that register, so the
+       read/write choice is a registered decision and both read latencies are
+       3 cycles. The issue stage registers the selected operands before the
+       SAD array, the reuse select moves one cycle later to stay aligned, and
+       the block mode is decoded into registers at job_clear. The loop from
+       issue to the best-cost update grows from 9 to 11 cycles, inside the
+       12-cycle bound.
+     - Synthesis summary. Window, current CTU buffer, SAD and search unit
+       tests with their latency constants taken from the shared defines, the
+       search checker's issue-to-result and operand-latency assertions, and
+       the top-level CIF and throughput tests, which stay bit-exact.

@@ -54,6 +54,15 @@ module kme_cur_buf (
   localparam [LEVEL_W-1:0] LEVEL_HALF = FIFO_HALF;
 
   // ---------------------------------------------------------------------------
+  // Read request register
+  // ---------------------------------------------------------------------------
+  // A read accepted in one cycle takes the banks in the next, so the bank
+  // address and the read/write choice come from registers.
+  reg                   bank_read_reg;
+  reg  [RAM_ADDR_W-1:0] bank_addr_reg;
+  reg  [`KME_TAG_W-1:0] bank_tag_reg;
+
+  // ---------------------------------------------------------------------------
   // Write FIFO
   // ---------------------------------------------------------------------------
   reg  [           1:0] fifo_slot_reg   [0:FIFO_DEPTH-1];
@@ -94,11 +103,11 @@ module kme_cur_buf (
   assign write_tcol  = head_tcol + {1'b0, write_upper};
   assign write_data  = write_upper ? head_data[PAIR_BITS-1:WORD_BITS] : head_data[WORD_BITS-1:0];
   assign write_addr  = {head_slot, head_row[5:4], write_tcol};
-  assign read_addr   = {rd_slot, rd_trow, rd_tcol};
+  assign read_addr   = bank_addr_reg;
 
   assign wr_ready    = (fifo_level_reg != LEVEL_FULL);
   assign push        = wr_valid && wr_ready;
-  assign write_go    = (fifo_level_reg != {LEVEL_W{1'b0}}) && !read_go;
+  assign write_go    = (fifo_level_reg != {LEVEL_W{1'b0}}) && !bank_read_reg;
   assign pop         = write_go && (write_upper || !head_en[1]);
 
   always @(posedge clk) begin
@@ -184,7 +193,7 @@ module kme_cur_buf (
     for (b = 0; b < DIM; b = b + 1) begin : g_bank
       wire bank_ce;
 
-      assign bank_ce = read_go || (write_go && write_en && (head_row[3:0] == b));
+      assign bank_ce = bank_read_reg || (write_go && write_en && (head_row[3:0] == b));
 
       kme_ram_sp #(
           .DEPTH (RAM_DEPTH),
@@ -216,14 +225,22 @@ module kme_cur_buf (
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      bank_read_reg <= 1'b0;
+      bank_addr_reg <= {RAM_ADDR_W{1'b0}};
+      bank_tag_reg  <= {`KME_TAG_W{1'b0}};
       rd1_valid_reg <= 1'b0;
       rd1_tag_reg   <= {`KME_TAG_W{1'b0}};
       rs_valid_reg  <= 1'b0;
       rs_tag_reg    <= {`KME_TAG_W{1'b0}};
     end else begin
-      rd1_valid_reg <= read_go;
+      bank_read_reg <= read_go;
       if (read_go) begin
-        rd1_tag_reg <= rd_tag;
+        bank_addr_reg <= {rd_slot, rd_trow, rd_tcol};
+        bank_tag_reg  <= rd_tag;
+      end
+      rd1_valid_reg <= bank_read_reg;
+      if (bank_read_reg) begin
+        rd1_tag_reg <= bank_tag_reg;
       end
       rs_valid_reg <= rd1_valid_reg;
       if (rd1_valid_reg) begin

@@ -241,6 +241,28 @@ module kme_search (
   wire [     `KME_FLAG_W-1:0] fin_flags_of    [0:N-1];
 
   // ---------------------------------------------------------------------------
+  // Block mode of the job
+  // ---------------------------------------------------------------------------
+  // The datapath takes its block mode from these registers, loaded with
+  // job_clear, rather than from the job entry, which fans out far and arrives
+  // late.
+  reg  [                 1:0] block_reg;
+  reg                         mode_stream_reg;
+  reg                         mode_quad_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      block_reg       <= `KME_BLK_16;
+      mode_stream_reg <= 1'b0;
+      mode_quad_reg   <= 1'b0;
+    end else if (job_clear) begin
+      block_reg       <= prm_block;
+      mode_stream_reg <= prm_block[1];
+      mode_quad_reg   <= (prm_block == `KME_BLK_8);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // CTU tracking
   // ---------------------------------------------------------------------------
   wire                        dsp_valid;
@@ -339,7 +361,7 @@ module kme_search (
   reg [ 2:0] done_bcol;
 
   always @* begin
-    case (prm_block)
+    case (block_reg)
       `KME_BLK_8: begin
         done_brow = done_block_y_reg[5:3];
         done_bcol = done_block_x_reg[5:3];
@@ -470,7 +492,7 @@ module kme_search (
   // Blocks up to 16x16 read one current tile per search, and the contexts
   // keep it. Larger blocks read the current tiles with every point, in the
   // issue stage, and the read port follows the job's block size.
-  wire                   stream = prm_block[1];
+  wire                   stream = mode_stream_reg;
   wire                   cbs_valid;
   wire [            1:0] cbs_slot;
   wire [            1:0] cbs_trow;
@@ -557,7 +579,7 @@ module kme_search (
           .job_clear  (job_clear),
           .prm_width  (prm_width),
           .prm_height (prm_height),
-          .prm_block  (prm_block),
+          .prm_block  (block_reg),
           .prm_range_x(prm_range_x),
           .prm_range_y(prm_range_y),
           .prm_cap    (prm_cap),
@@ -676,7 +698,8 @@ module kme_search (
       .clk           (clk),
       .rst_n         (rst_n),
       .job_clear     (job_clear),
-      .prm_block     (prm_block),
+      .mode_stream   (mode_stream_reg),
+      .mode_quad     (mode_quad_reg),
       .prm_cost_table(prm_cost_table),
       .ctx_ref       (ctx_ref),
       .pt_valid      (pt_valid),

@@ -135,11 +135,7 @@ module kme_search_ctx #(
 
   localparam XW = `KME_MV_X_W;
   localparam YW = `KME_MV_Y_W;
-  localparam [5:0] X_STEP = XW;
-  localparam [5:0] Y_STEP = YW;
-  localparam FW = `KME_FV_W;
   localparam SW = 14;
-  localparam PN = `KME_PRED_N;
 
   // Blocks of 32x32 and 64x64 stream their tiles from the window and the
   // current CTU buffer for every point, without the reuse registers.
@@ -192,182 +188,119 @@ module kme_search_ctx #(
     end
   endfunction
 
-  function [15:0] thermometer;
-    input [`KME_WIDTH_W-1:0] remain;
-    begin
-      if (remain >= 16) thermometer = 16'hFFFF;
-      else thermometer = ~(16'hFFFF << remain[3:0]);
-    end
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
-  reg [2:0] st_reg;
-  reg [2:0] st_next;
-  reg cbq_pend_reg;
-  reg cbq_pend_next;
-  reg cur_wait_reg;
-  reg cur_wait_next;
-  reg cur_have_reg;
-  reg cur_have_next;
-  reg answer_wait_reg;
-  reg answer_wait_next;
-  reg [1:0] kind_reg;
-  reg [1:0] kind_next;
-  reg [2:0] k_reg;
-  reg [2:0] k_next;
-  reg scan_done_reg;
-  reg scan_done_next;
-  reg best_valid_reg;
-  reg best_valid_next;
-  reg improved_reg;
-  reg improved_next;
-  reg [`KME_CAP_W-1:0] iter_reg;
-  reg [`KME_CAP_W-1:0] iter_next;
-  reg cap_flag_reg;
-  reg cap_flag_next;
-  reg edge_flag_reg;
-  reg edge_flag_next;
-  reg early_flag_reg;
-  reg early_flag_next;
-  reg p_valid_reg;
-  reg p_valid_next;
-  reg [3:0] out_reg;
-  reg [3:0] out_next;
-  reg [3:0] ld_mask_reg;
-  reg [3:0] ld_mask_next;
-  reg [2:0] ld_out_reg;
-  reg [2:0] ld_out_next;
-  reg sh_valid_reg;
-  reg sh_valid_next;
+  reg  [               2:0] st_reg;
+  reg  [               2:0] st_next;
+  reg                       cbq_pend_reg;
+  reg                       cbq_pend_next;
+  reg                       cur_wait_reg;
+  reg                       cur_wait_next;
+  reg                       cur_have_reg;
+  reg                       cur_have_next;
+  reg                       answer_wait_reg;
+  reg                       answer_wait_next;
+  reg  [               1:0] kind_reg;
+  reg  [               1:0] kind_next;
+  reg  [               2:0] k_reg;
+  reg  [               2:0] k_next;
+  reg                       scan_done_reg;
+  reg                       scan_done_next;
+  reg                       best_valid_reg;
+  reg                       best_valid_next;
+  reg                       improved_reg;
+  reg                       improved_next;
+  reg  [    `KME_CAP_W-1:0] iter_reg;
+  reg  [    `KME_CAP_W-1:0] iter_next;
+  reg                       cap_flag_reg;
+  reg                       cap_flag_next;
+  reg                       edge_flag_reg;
+  reg                       edge_flag_next;
+  reg                       early_flag_reg;
+  reg                       early_flag_next;
+  reg                       p_valid_reg;
+  reg                       p_valid_next;
+  reg  [               3:0] out_reg;
+  reg  [               3:0] out_next;
+  reg  [               3:0] ld_mask_reg;
+  reg  [               3:0] ld_mask_next;
+  reg  [               2:0] ld_out_reg;
+  reg  [               2:0] ld_out_next;
+  reg                       sh_valid_reg;
+  reg                       sh_valid_next;
 
   // Search payload, written before use and guarded by the state
-  reg [11:0] block_x_reg;
-  reg [11:0] block_y_reg;
-  reg ref_reg;
-  reg [`KME_REC_IDX_W-1:0] index_reg;
-  reg half_reg;
-  reg [1:0] slot_reg;
-  reg [SW-1:0] base_x_reg;
-  reg [`KME_YE_W-1:0] base_y_reg;
-  reg [`KME_WORD_W-1:0] word_lo_reg;
-  reg [`KME_WORD_W-1:0] word_hi_reg;
-  reg [`KME_WIDTH_W-1:0] remain_x_reg;
-  reg [`KME_WIDTH_W-1:0] remain_y_reg;
-  reg [15:0] col_valid_reg;
-  reg [15:0] row_valid_reg;
-  reg [1:0] tiles_x_reg;
-  reg [1:0] tiles_y_reg;
-  reg [`KME_TILE_BITS-1:0] cur_tile_reg;
-  reg [XW-1:0] center_x_reg;
-  reg [YW-1:0] center_y_reg;
-  reg [XW-1:0] best_x_reg;
-  reg [YW-1:0] best_y_reg;
-  reg [`KME_SAD_W-1:0] best_sad_reg;
-  reg [`KME_COST_W-1:0] best_cost_reg;
-  reg p_win_reg;
-  reg [SW-1:0] p_x_reg;
-  reg [`KME_YE_W-1:0] p_y_reg;
-  reg [5:0] p_abs_x_reg;
-  reg [5:0] p_abs_y_reg;
-  reg [2:0] p_k_reg;
-  reg [2:0] p_sel_x_reg;
-  reg [2:0] p_sel_y_reg;
-  reg [SW-1:0] nb_x_reg;
-  reg [`KME_YE_W-1:0] nb_y_reg;
-  reg [2:0] sel_x_reg;
-  reg [2:0] sel_y_reg;
-  reg [2:0] sh_dx_reg;
-  reg [2:0] sh_dy_reg;
+  reg  [              11:0] block_x_reg;
+  reg  [              11:0] block_y_reg;
+  reg                       ref_reg;
+  reg  [`KME_REC_IDX_W-1:0] index_reg;
+  reg                       half_reg;
+  reg  [               1:0] slot_reg;
+  reg  [`KME_TILE_BITS-1:0] cur_tile_reg;
+  reg  [            XW-1:0] center_x_reg;
+  reg  [            YW-1:0] center_y_reg;
+  reg  [            XW-1:0] best_x_reg;
+  reg  [            YW-1:0] best_y_reg;
+  reg  [    `KME_SAD_W-1:0] best_sad_reg;
+  reg  [   `KME_COST_W-1:0] best_cost_reg;
+  reg                       p_win_reg;
+  reg  [            SW-1:0] p_x_reg;
+  reg  [     `KME_YE_W-1:0] p_y_reg;
+  reg  [               5:0] p_abs_x_reg;
+  reg  [               5:0] p_abs_y_reg;
+  reg  [               2:0] p_k_reg;
+  reg  [               2:0] p_sel_x_reg;
+  reg  [               2:0] p_sel_y_reg;
+  reg  [            SW-1:0] nb_x_reg;
+  reg  [     `KME_YE_W-1:0] nb_y_reg;
+  reg  [               2:0] grant_sel_x_reg;
+  reg  [               2:0] grant_sel_y_reg;
+  reg  [               2:0] sel_x_reg;
+  reg  [               2:0] sel_y_reg;
+  reg  [               2:0] sh_dx_reg;
+  reg  [               2:0] sh_dy_reg;
 
   // ---------------------------------------------------------------------------
-  // Predictor answer
+  // Predictor round points
   // ---------------------------------------------------------------------------
-  // Predictors 1 to 4 of the round (left, above, above-right, co-located) are
-  // compared as 16-bit vectors, zero when unavailable. Only a kept predictor
-  // inside the window is evaluated, and then it fits the vector width.
-  wire [   PN-1:0] answer_avail = pa_avail;
-  wire [PN*FW-1:0] answer_x;
-  wire [PN*FW-1:0] answer_y;
-  wire [   PN-1:0] answer_keep;
-  wire [   PN-1:0] answer_outside;
+  wire [            XW-1:0] pmv_x;
+  wire [            YW-1:0] pmv_y;
+  wire [            XW-1:0] round_x;
+  wire [            YW-1:0] round_y;
+  wire                      round_keep;
+  wire                      round_outside;
+  wire [            XW-1:0] result_round_x;
+  wire [            YW-1:0] result_round_y;
 
-  assign answer_x[`KME_PRED_LEFT*FW+:FW]   = {{(FW - XW) {pa_left_x[XW-1]}}, pa_left_x};
-  assign answer_y[`KME_PRED_LEFT*FW+:FW]   = {{(FW - YW) {pa_left_y[YW-1]}}, pa_left_y};
-  assign answer_x[`KME_PRED_ABOVE*FW+:FW]  = {{(FW - XW) {pa_above_x[XW-1]}}, pa_above_x};
-  assign answer_y[`KME_PRED_ABOVE*FW+:FW]  = {{(FW - YW) {pa_above_y[YW-1]}}, pa_above_y};
-  assign answer_x[`KME_PRED_ARIGHT*FW+:FW] = {{(FW - XW) {pa_aright_x[XW-1]}}, pa_aright_x};
-  assign answer_y[`KME_PRED_ARIGHT*FW+:FW] = {{(FW - YW) {pa_aright_y[YW-1]}}, pa_aright_y};
-  assign answer_x[`KME_PRED_COLOC*FW+:FW]  = pa_coloc_x;
-  assign answer_y[`KME_PRED_COLOC*FW+:FW]  = pa_coloc_y;
-
-  wire [FW-1:0] range_x_pos = {{(FW - `KME_RX_W) {1'b0}}, prm_range_x};
-  wire [FW-1:0] range_y_pos = {{(FW - `KME_RY_W) {1'b0}}, prm_range_y};
-  wire [FW-1:0] range_x_neg = ~range_x_pos + 1'b1;
-  wire [FW-1:0] range_y_neg = ~range_y_pos + 1'b1;
-
-  genvar n;
-  genvar m;
-  generate
-    for (n = 0; n < PN; n = n + 1) begin : g_answer
-      wire [FW-1:0] vec_x = answer_avail[n] ? answer_x[n*FW+:FW] : {FW{1'b0}};
-      wire [FW-1:0] vec_y = answer_avail[n] ? answer_y[n*FW+:FW] : {FW{1'b0}};
-      wire          is_zero = (vec_x == {FW{1'b0}}) && (vec_y == {FW{1'b0}});
-      wire [PN-1:0] same_as;
-
-      for (m = 0; m < PN; m = m + 1) begin : g_earlier
-        if (m < n) begin : g_compare
-          wire [FW-1:0] earlier_x = answer_avail[m] ? answer_x[m*FW+:FW] : {FW{1'b0}};
-          wire [FW-1:0] earlier_y = answer_avail[m] ? answer_y[m*FW+:FW] : {FW{1'b0}};
-          assign same_as[m] = (vec_x == earlier_x) && (vec_y == earlier_y);
-        end else begin : g_later
-          assign same_as[m] = 1'b0;
-        end
-      end
-
-      wire right_of_window = $signed(vec_x) > $signed(range_x_pos);
-      wire left_of_window = $signed(vec_x) < $signed(range_x_neg);
-      wire below_window = $signed(vec_y) > $signed(range_y_pos);
-      wire above_window = $signed(vec_y) < $signed(range_y_neg);
-
-      assign answer_keep[n]    = answer_avail[n] && !is_zero && (same_as == {PN{1'b0}});
-      assign answer_outside[n] = right_of_window || left_of_window || below_window || above_window;
-    end
-  endgenerate
-
-  reg  [PN*XW-1:0] pred_x_reg;
-  reg  [PN*YW-1:0] pred_y_reg;
-  reg  [   PN-1:0] pred_keep_reg;
-  reg  [   PN-1:0] pred_outside_reg;
-  reg  [   XW-1:0] pmv_x_reg;
-  reg  [   YW-1:0] pmv_y_reg;
-  wire [PN*XW-1:0] answer_x_short;
-  wire [PN*YW-1:0] answer_y_short;
-
-  generate
-    for (n = 0; n < PN; n = n + 1) begin : g_short
-      assign answer_x_short[n*XW+:XW] = answer_x[n*FW+:XW];
-      assign answer_y_short[n*YW+:YW] = answer_y[n*FW+:YW];
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (pa_valid) begin
-      pred_x_reg       <= answer_x_short;
-      pred_y_reg       <= answer_y_short;
-      pred_keep_reg    <= answer_keep;
-      pred_outside_reg <= answer_outside;
-      pmv_x_reg        <= pa_pmv_x;
-      pmv_y_reg        <= pa_pmv_y;
-    end
-  end
-
-  // Round point k is zero for k = 0 and predictor k - 1 after it
-  wire [(PN+1)*XW-1:0] round_x = {pred_x_reg, {XW{1'b0}}};
-  wire [(PN+1)*YW-1:0] round_y = {pred_y_reg, {YW{1'b0}}};
-  wire [PN:0] round_keep = {pred_keep_reg, 1'b1};
-  wire [PN:0] round_outside = {pred_outside_reg, 1'b0};
+  kme_search_ctx_pred u_pred (
+      .clk         (clk),
+      .prm_range_x (prm_range_x),
+      .prm_range_y (prm_range_y),
+      .pa_valid    (pa_valid),
+      .pa_avail    (pa_avail),
+      .pa_left_x   (pa_left_x),
+      .pa_left_y   (pa_left_y),
+      .pa_above_x  (pa_above_x),
+      .pa_above_y  (pa_above_y),
+      .pa_aright_x (pa_aright_x),
+      .pa_aright_y (pa_aright_y),
+      .pa_coloc_x  (pa_coloc_x),
+      .pa_coloc_y  (pa_coloc_y),
+      .pa_pmv_x    (pa_pmv_x),
+      .pa_pmv_y    (pa_pmv_y),
+      .pmv_x       (pmv_x),
+      .pmv_y       (pmv_y),
+      .scan_k      (k_reg),
+      .scan_x      (round_x),
+      .scan_y      (round_y),
+      .scan_keep   (round_keep),
+      .scan_outside(round_outside),
+      .result_k    (sr_k),
+      .result_x    (result_round_x),
+      .result_y    (result_round_y)
+  );
 
   // ---------------------------------------------------------------------------
   // Candidate point of the scan
@@ -378,27 +311,27 @@ module kme_search_ctx #(
   wire in_pred_round = (kind_reg == KIND_PRED);
   wire [XW-1:0] diamond_x = center_x_reg + {{(XW - 3) {scan_off_x[2]}}, scan_off_x};
   wire [YW-1:0] diamond_y = center_y_reg + {{(YW - 3) {scan_off_y[2]}}, scan_off_y};
-  wire [XW-1:0] cand_x = in_pred_round ? round_x[{3'b000, k_reg}*X_STEP+:XW] : diamond_x;
-  wire [YW-1:0] cand_y = in_pred_round ? round_y[{3'b000, k_reg}*Y_STEP+:YW] : diamond_y;
+  wire [XW-1:0] cand_x = in_pred_round ? round_x : diamond_x;
+  wire [YW-1:0] cand_y = in_pred_round ? round_y : diamond_y;
 
   wire [XW:0] diamond_x_wide = {diamond_x[XW-1], diamond_x};
   wire [YW:0] diamond_y_wide = {diamond_y[YW-1], diamond_y};
-  wire [XW:0] limit_x_pos = range_x_pos[XW:0];
-  wire [XW:0] limit_x_neg = range_x_neg[XW:0];
-  wire [YW:0] limit_y_pos = range_y_pos[YW:0];
-  wire [YW:0] limit_y_neg = range_y_neg[YW:0];
+  wire [XW:0] limit_x_pos = {{(XW + 1 - `KME_RX_W) {1'b0}}, prm_range_x};
+  wire [YW:0] limit_y_pos = {{(YW + 1 - `KME_RY_W) {1'b0}}, prm_range_y};
+  wire [XW:0] limit_x_neg = ~limit_x_pos + 1'b1;
+  wire [YW:0] limit_y_neg = ~limit_y_pos + 1'b1;
   wire diamond_right = $signed(diamond_x_wide) > $signed(limit_x_pos);
   wire diamond_left = $signed(diamond_x_wide) < $signed(limit_x_neg);
   wire diamond_below = $signed(diamond_y_wide) > $signed(limit_y_pos);
   wire diamond_above = $signed(diamond_y_wide) < $signed(limit_y_neg);
   wire diamond_outside = diamond_right || diamond_left || diamond_below || diamond_above;
 
-  wire pred_skip = in_pred_round && !round_keep[k_reg];
-  wire cand_outside = in_pred_round ? round_outside[k_reg] : diamond_outside;
+  wire pred_skip = in_pred_round && !round_keep;
+  wire cand_outside = in_pred_round ? round_outside : diamond_outside;
 
   // Vector cost indices are taken relative to the predicted vector
-  wire [XW:0] cand_rel_x = {cand_x[XW-1], cand_x} - {pmv_x_reg[XW-1], pmv_x_reg};
-  wire [YW:0] cand_rel_y = {cand_y[YW-1], cand_y} - {pmv_y_reg[YW-1], pmv_y_reg};
+  wire [XW:0] cand_rel_x = {cand_x[XW-1], cand_x} - {pmv_x[XW-1], pmv_x};
+  wire [YW:0] cand_rel_y = {cand_y[YW-1], cand_y} - {pmv_y[YW-1], pmv_y};
   wire [XW:0] cand_mag_x = cand_rel_x[XW] ? ~cand_rel_x + 1'b1 : cand_rel_x;
   wire [YW:0] cand_mag_y = cand_rel_y[YW] ? ~cand_rel_y + 1'b1 : cand_rel_y;
   wire [5:0] cand_abs_x = (cand_mag_x > 63) ? 6'd63 : cand_mag_x[5:0];
@@ -438,8 +371,8 @@ module kme_search_ctx #(
   wire [2:0] result_off_y = result_offset[2:0];
   wire [XW-1:0] result_diamond_x = center_x_reg + {{(XW - 3) {result_off_x[2]}}, result_off_x};
   wire [YW-1:0] result_diamond_y = center_y_reg + {{(YW - 3) {result_off_y[2]}}, result_off_y};
-  wire [XW-1:0] result_x = in_pred_round ? round_x[{3'b000, sr_k}*X_STEP+:XW] : result_diamond_x;
-  wire [YW-1:0] result_y = in_pred_round ? round_y[{3'b000, sr_k}*Y_STEP+:YW] : result_diamond_y;
+  wire [XW-1:0] result_x = in_pred_round ? result_round_x : result_diamond_x;
+  wire [YW-1:0] result_y = in_pred_round ? result_round_y : result_diamond_y;
   wire result_better = sr_valid && (!best_valid_reg || (sr_cost < best_cost_reg));
 
   // ---------------------------------------------------------------------------
@@ -646,56 +579,34 @@ module kme_search_ctx #(
   // ---------------------------------------------------------------------------
   // Search payload
   // ---------------------------------------------------------------------------
-  // An 8x8 block is searched as the aligned 16x16 tile that holds it, so the
-  // window and the masks are taken from the tile origin.
-  wire [11:0] tile_x = {block_x_reg[11:4], 4'd0};
-  wire [11:0] tile_y = {block_y_reg[11:4], 4'd0};
-  wire [`KME_WIDTH_W-1:0] remain_x = prm_width - {1'b0, tile_x};
-  wire [`KME_WIDTH_W-1:0] remain_y = {1'b0, prm_height} - {1'b0, tile_y};
-  reg [1:0] span_tiles;
-  reg [5:0] span_last;
+  wire [         SW-1:0] base_x;
+  wire [  `KME_YE_W-1:0] base_y;
+  wire [`KME_WORD_W-1:0] word_lo;
+  wire [`KME_WORD_W-1:0] word_hi;
+  wire [           15:0] last_cols;
+  wire [           15:0] last_rows;
+  wire [            1:0] last_tile_x;
+  wire [            1:0] last_tile_y;
 
-  always @* begin
-    case (prm_block)
-      `KME_BLK_32: begin
-        span_tiles = 2'd1;
-        span_last  = 6'd31;
-      end
-      `KME_BLK_64: begin
-        span_tiles = 2'd3;
-        span_last  = 6'd63;
-      end
-      default: begin
-        span_tiles = 2'd0;
-        span_last  = 6'd15;
-      end
-    endcase
-  end
-
-  // Only the word index of the window edges is kept
-  // verilator lint_off UNUSEDSIGNAL
-  wire [SW-1:0] range_x_wide = {{(SW - `KME_RX_W) {1'b0}}, prm_range_x};
-  wire [SW-1:0] span_last_wide = {{(SW - 6) {1'b0}}, span_last};
-  wire [SW-1:0] window_lo_x = base_x_reg - range_x_wide;
-  wire [SW-1:0] window_hi_x = base_x_reg + range_x_wide + span_last_wide;
-  // verilator lint_on UNUSEDSIGNAL
-
-  // Last tile column and row of the block inside the picture, and the
-  // sample masks of that tile. Every earlier tile is wholly inside.
-  wire span_x_inside = (remain_x_reg > {{(`KME_WIDTH_W - 6) {1'b0}}, span_last});
-  wire span_y_inside = (remain_y_reg > {{(`KME_WIDTH_W - 6) {1'b0}}, span_last});
-  // Only the tile index of the last sample is kept
-  // verilator lint_off UNUSEDSIGNAL
-  wire [5:0] remain_x_less = remain_x_reg[5:0] - 6'd1;
-  wire [5:0] remain_y_less = remain_y_reg[5:0] - 6'd1;
-  // verilator lint_on UNUSEDSIGNAL
-  wire [1:0] last_tile_x = span_x_inside ? span_tiles : remain_x_less[5:4];
-  wire [1:0] last_tile_y = span_y_inside ? span_tiles : remain_y_less[5:4];
-  wire [15:0] last_cols = (span_x_inside || remain_x_reg[3:0] == 4'd0) ? 16'hFFFF : thermometer(
-      {{(`KME_WIDTH_W - 4) {1'b0}}, remain_x_reg[3:0]}
-  );
-  wire [15:0] last_rows = (span_y_inside || remain_y_reg[3:0] == 4'd0) ? 16'hFFFF : thermometer(
-      {{(`KME_WIDTH_W - 4) {1'b0}}, remain_y_reg[3:0]}
+  kme_search_ctx_geom #(
+      .SW(SW)
+  ) u_geom (
+      .clk        (clk),
+      .prm_width  (prm_width),
+      .prm_height (prm_height),
+      .prm_block  (prm_block),
+      .prm_range_x(prm_range_x),
+      .load       (st_reg == ST_CUR),
+      .tile_col   (block_x_reg[11:4]),
+      .tile_row   (block_y_reg[11:4]),
+      .base_x     (base_x),
+      .base_y     (base_y),
+      .word_lo    (word_lo),
+      .word_hi    (word_hi),
+      .col_valid  (last_cols),
+      .row_valid  (last_rows),
+      .tiles_x    (last_tile_x),
+      .tiles_y    (last_tile_y)
   );
 
   // The reference selects which window's responses this context sees, so it
@@ -714,27 +625,12 @@ module kme_search_ctx #(
       slot_reg    <= dsp_slot;
     end
 
-    // Derived values settle while the current tile and the predictor answer
-    // are on their way, which takes at least three cycles after dispatch.
-    if (st_reg == ST_CUR) begin
-      base_x_reg    <= {2'b00, tile_x} + `KME_COORD_OFS;
-      base_y_reg    <= {1'b0, tile_y} + `KME_COORD_OFS;
-      remain_x_reg  <= remain_x;
-      remain_y_reg  <= remain_y;
-      word_lo_reg   <= window_lo_x[SW-2:4];
-      word_hi_reg   <= window_hi_x[SW-2:4];
-      col_valid_reg <= last_cols;
-      row_valid_reg <= last_rows;
-      tiles_x_reg   <= last_tile_x;
-      tiles_y_reg   <= last_tile_y;
-    end
-
     if (cur_arrive) cur_tile_reg <= cb_rs_tile;
 
     if (scan_take) begin
       p_win_reg   <= in_pred_round || stream;
-      p_x_reg     <= base_x_reg + {{(SW - XW) {cand_x[XW-1]}}, cand_x};
-      p_y_reg     <= base_y_reg + {{(`KME_YE_W - YW) {cand_y[YW-1]}}, cand_y};
+      p_x_reg     <= base_x + {{(SW - XW) {cand_x[XW-1]}}, cand_x};
+      p_y_reg     <= base_y + {{(`KME_YE_W - YW) {cand_y[YW-1]}}, cand_y};
       p_abs_x_reg <= cand_abs_x;
       p_abs_y_reg <= cand_abs_y;
       p_k_reg     <= k_reg;
@@ -742,10 +638,14 @@ module kme_search_ctx #(
       p_sel_y_reg <= scan_off_y + 3'd2;
     end
 
+    // The reuse registers see the select two cycles after the grant, so
+    // their tile reaches the issue stage with the window tiles.
     if (pt_grant) begin
-      sel_x_reg <= p_sel_x_reg;
-      sel_y_reg <= p_sel_y_reg;
+      grant_sel_x_reg <= p_sel_x_reg;
+      grant_sel_y_reg <= p_sel_y_reg;
     end
+    sel_x_reg <= grant_sel_x_reg;
+    sel_y_reg <= grant_sel_y_reg;
 
     if (result_better) begin
       best_x_reg    <= result_x;
@@ -759,8 +659,8 @@ module kme_search_ctx #(
     if (st_reg == ST_DECIDE) begin
       center_x_reg <= best_x_reg;
       center_y_reg <= best_y_reg;
-      nb_x_reg     <= base_x_reg + {{(SW - XW) {best_x_reg[XW-1]}}, best_x_reg} - 14'd2;
-      nb_y_reg     <= base_y_reg + {{(`KME_YE_W - YW) {best_y_reg[YW-1]}}, best_y_reg} - 13'd2;
+      nb_x_reg     <= base_x + {{(SW - XW) {best_x_reg[XW-1]}}, best_x_reg} - 14'd2;
+      nb_y_reg     <= base_y + {{(`KME_YE_W - YW) {best_y_reg[YW-1]}}, best_y_reg} - 13'd2;
       sh_dx_reg    <= move_x[2:0];
       sh_dy_reg    <= move_y[2:0];
     end
@@ -785,11 +685,11 @@ module kme_search_ctx #(
   assign pt_ref      = ref_reg;
   assign pt_x        = p_x_reg[`KME_XE_W-1:0];
   assign pt_y        = p_y_reg;
-  assign pt_use      = word_use(p_x_reg, word_lo_reg, word_hi_reg);
+  assign pt_use      = word_use(p_x_reg, word_lo, word_hi);
   assign pt_abs_x    = p_abs_x_reg;
   assign pt_abs_y    = p_abs_y_reg;
   assign pt_k        = p_k_reg;
-  assign pt_tiles    = {tiles_y_reg, tiles_x_reg};
+  assign pt_tiles    = {last_tile_y, last_tile_x};
   assign pt_quad     = {block_y_reg[3], block_x_reg[3]};
 
   assign ld_valid    = (st_reg == ST_ROUND) && (ld_mask_reg != 4'd0);
@@ -797,7 +697,7 @@ module kme_search_ctx #(
   assign ld_qy       = ld_pick_qy;
   assign ld_x        = ld_x_wide[`KME_XE_W-1:0];
   assign ld_y        = nb_y_reg + {{(`KME_YE_W - 3) {1'b0}}, ld_pick_qy, 2'b00};
-  assign ld_use      = word_use(ld_x_wide, word_lo_reg, word_hi_reg);
+  assign ld_use      = word_use(ld_x_wide, word_lo, word_hi);
 
   assign sh_valid    = sh_valid_reg;
   assign sh_dx       = sh_dx_reg;
@@ -806,8 +706,8 @@ module kme_search_ctx #(
   assign sel_y       = sel_y_reg;
 
   assign cur_tile    = cur_tile_reg;
-  assign col_valid   = col_valid_reg;
-  assign row_valid   = row_valid_reg;
+  assign col_valid   = last_cols;
+  assign row_valid   = last_rows;
 
   assign fin_valid   = (st_reg == ST_FINISH);
   assign fin_half    = half_reg;

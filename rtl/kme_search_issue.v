@@ -7,7 +7,8 @@ module kme_search_issue (
     input wire                       clk,
     input wire                       rst_n,
     input wire                       job_clear,
-    input wire [                1:0] prm_block,
+    input wire                       mode_stream,
+    input wire                       mode_quad,
     input wire [`KME_TABLE_BITS-1:0] prm_cost_table,
 
     // Context points
@@ -169,15 +170,14 @@ module kme_search_issue (
   // Issue grant
   // ---------------------------------------------------------------------------
   // A window-sourced point goes only in a cycle where its port is ready, so
-  // the read transfers in the issue cycle and returns two cycles later.
-  wire             stream = prm_block[1];
-  wire             quad_mode = (prm_block == `KME_BLK_8);
+  // the read transfers in the issue cycle.
+  wire             stream = mode_stream;
 
   reg     [CW-1:0] issue_first_reg;
-  reg     [CW-1:0] load_first_reg                        [0:1];
+  reg     [CW-1:0] load_first_reg       [0:1];
   reg     [ N-1:0] issue_request;
-  reg     [ N-1:0] load_request                          [0:1];
-  reg     [ N-1:0] load_grant                            [0:1];
+  reg     [ N-1:0] load_request         [0:1];
+  reg     [ N-1:0] load_grant           [0:1];
   reg     [   1:0] issue_port;
   integer          c;
   integer          r;
@@ -321,9 +321,10 @@ module kme_search_issue (
   // ---------------------------------------------------------------------------
   // Operand pipeline
   // ---------------------------------------------------------------------------
-  // Stage 1 is the cycle after issue: the reuse registers see their select
-  // and the cost table is read. Stage 2 feeds the SAD array, where the window
-  // tile and the reuse tile both arrive.
+  // The window and current CTU buffer tiles return in stage 3, and the reuse
+  // registers see their select in stage 2 so that their tile arrives with
+  // them. Stage 3 selects the operands into registers, so the SAD array's
+  // difference stage starts from flops. The cost table is read in stage 3.
   reg                    s1_valid_reg;
   reg  [         CW-1:0] s1_ctx_reg;
   reg                    s1_win_reg;
@@ -339,20 +340,46 @@ module kme_search_issue (
   reg  [         CW-1:0] s2_ctx_reg;
   reg                    s2_win_reg;
   reg                    s2_ref_reg;
+  reg  [            5:0] s2_abs_x_reg;
+  reg  [            5:0] s2_abs_y_reg;
   reg  [            2:0] s2_k_reg;
   reg                    s2_first_reg;
   reg                    s2_last_reg;
   reg  [            1:0] s2_quad_reg;
   reg  [`KME_TILE_N-1:0] s2_mask_reg;
+  reg                    s3_valid_reg;
+  reg  [         CW-1:0] s3_ctx_reg;
+  reg                    s3_win_reg;
+  reg                    s3_ref_reg;
+  reg  [            5:0] s3_abs_x_reg;
+  reg  [            5:0] s3_abs_y_reg;
+  reg  [            2:0] s3_k_reg;
+  reg                    s3_first_reg;
+  reg                    s3_last_reg;
+  reg  [            1:0] s3_quad_reg;
+  reg  [`KME_TILE_N-1:0] s3_mask_reg;
+  reg                    s4_valid_reg;
+  reg  [         CW-1:0] s4_ctx_reg;
+  reg  [            2:0] s4_k_reg;
+  reg                    s4_first_reg;
+  reg                    s4_last_reg;
+  reg  [            1:0] s4_quad_reg;
+  reg  [`KME_TILE_N-1:0] s4_mask_reg;
+  reg  [         TB-1:0] s4_cur_reg;
+  reg  [         TB-1:0] s4_ref_reg;
   wire [`KME_TILE_N-1:0] s1_mask;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       s1_valid_reg <= 1'b0;
       s2_valid_reg <= 1'b0;
+      s3_valid_reg <= 1'b0;
+      s4_valid_reg <= 1'b0;
     end else begin
       s1_valid_reg <= issue_valid;
       s2_valid_reg <= s1_valid_reg;
+      s3_valid_reg <= s2_valid_reg;
+      s4_valid_reg <= s3_valid_reg;
     end
   end
 
@@ -380,29 +407,58 @@ module kme_search_issue (
     s2_ctx_reg    <= s1_ctx_reg;
     s2_win_reg    <= s1_win_reg;
     s2_ref_reg    <= s1_ref_reg;
+    s2_abs_x_reg  <= s1_abs_x_reg;
+    s2_abs_y_reg  <= s1_abs_y_reg;
     s2_k_reg      <= s1_k_reg;
     s2_first_reg  <= s1_first_reg;
     s2_last_reg   <= s1_last_x_reg && s1_last_y_reg;
     s2_quad_reg   <= s1_quad_reg;
     s2_mask_reg   <= s1_mask;
+    s3_ctx_reg    <= s2_ctx_reg;
+    s3_win_reg    <= s2_win_reg;
+    s3_ref_reg    <= s2_ref_reg;
+    s3_abs_x_reg  <= s2_abs_x_reg;
+    s3_abs_y_reg  <= s2_abs_y_reg;
+    s3_k_reg      <= s2_k_reg;
+    s3_first_reg  <= s2_first_reg;
+    s3_last_reg   <= s2_last_reg;
+    s3_quad_reg   <= s2_quad_reg;
+    s3_mask_reg   <= s2_mask_reg;
+    s4_ctx_reg    <= s3_ctx_reg;
+    s4_k_reg      <= s3_k_reg;
+    s4_first_reg  <= s3_first_reg;
+    s4_last_reg   <= s3_last_reg;
+    s4_quad_reg   <= s3_quad_reg;
+    s4_mask_reg   <= s3_mask_reg;
+  end
+
+  // Operand select
+  wire [TB-1:0] s3_cur = stream ? cb_rs_tile : cur_of[s3_ctx_reg];
+  wire [TB-1:0] s3_ref = s3_win_reg ? win_tile_of[s3_ref_reg] : reuse_of[s3_ctx_reg];
+
+  // The operand registers load every cycle, because an enable would fan out
+  // to all 5,120 of them. The SAD array takes them only with sad_valid.
+  always @(posedge clk) begin
+    s4_cur_reg <= s3_cur;
+    s4_ref_reg <= s3_ref;
   end
 
   kme_search_vcost u_vcost (
       .clk           (clk),
       .prm_cost_table(prm_cost_table),
-      .in_abs_x      (s1_abs_x_reg),
-      .in_abs_y      (s1_abs_y_reg),
+      .in_abs_x      (s3_abs_x_reg),
+      .in_abs_y      (s3_abs_y_reg),
       .out_vcost     (sad_vcost)
   );
 
-  assign sad_valid   = s2_valid_reg;
-  assign sad_first   = s2_first_reg;
-  assign sad_last    = s2_last_reg;
-  assign sad_quad_en = quad_mode;
-  assign sad_quad    = s2_quad_reg;
-  assign sad_cur     = stream ? cb_rs_tile : cur_of[s2_ctx_reg];
-  assign sad_ref     = s2_win_reg ? win_tile_of[s2_ref_reg] : reuse_of[s2_ctx_reg];
-  assign sad_mask    = s2_mask_reg;
-  assign sad_tag     = {{(TW - CW - 3) {1'b0}}, s2_k_reg, s2_ctx_reg};
+  assign sad_valid   = s4_valid_reg;
+  assign sad_first   = s4_first_reg;
+  assign sad_last    = s4_last_reg;
+  assign sad_quad_en = mode_quad;
+  assign sad_quad    = s4_quad_reg;
+  assign sad_cur     = s4_cur_reg;
+  assign sad_ref     = s4_ref_reg;
+  assign sad_mask    = s4_mask_reg;
+  assign sad_tag     = {{(TW - CW - 3) {1'b0}}, s4_k_reg, s4_ctx_reg};
 
 endmodule

@@ -63,6 +63,17 @@ module kme_window (
   localparam [LEVEL_W-1:0] LEVEL_HALF = FIFO_HALF;
 
   // ---------------------------------------------------------------------------
+  // Read request register
+  // ---------------------------------------------------------------------------
+  // A read accepted in one cycle takes the banks in the next, so the bank
+  // addresses and the read/write choice come from registers.
+  reg                   bank_read_reg;
+  reg  [           7:0] bank_x_reg;
+  reg  [           6:0] bank_y_reg;
+  reg  [           1:0] bank_use_reg;
+  reg  [`KME_TAG_W-1:0] bank_tag_reg;
+
+  // ---------------------------------------------------------------------------
   // Landing FIFO
   // ---------------------------------------------------------------------------
   reg  [     ROW_W-1:0] fifo_row_reg    [0:FIFO_DEPTH-1];
@@ -95,7 +106,7 @@ module kme_window (
   assign rd_ready       = (fifo_level_reg <= LEVEL_HALF);
   assign push           = wr_valid && wr_ready;
   assign read_go        = rd_valid && rd_ready;
-  assign write_go       = (fifo_level_reg != {LEVEL_W{1'b0}}) && !read_go;
+  assign write_go       = (fifo_level_reg != {LEVEL_W{1'b0}}) && !bank_read_reg;
 
   assign head_row       = fifo_row_reg[fifo_rd_ptr_reg];
   assign head_count     = fifo_count_reg[fifo_rd_ptr_reg];
@@ -181,14 +192,14 @@ module kme_window (
   wire [RAM_ADDR_W-1:0] write_addr;
   wire [ ROW_BANKS-1:0] read_wrap;
 
-  assign read_pair_even = rd_x[7:5] + {2'b00, rd_x[4]};
-  assign read_pair_odd  = rd_x[7:5];
-  assign read_use_even  = rd_x[4] ? rd_use[1] : rd_use[0];
-  assign read_use_odd   = rd_x[4] ? rd_use[0] : rd_use[1];
+  assign read_pair_even = bank_x_reg[7:5] + {2'b00, bank_x_reg[4]};
+  assign read_pair_odd  = bank_x_reg[7:5];
+  assign read_use_even  = bank_x_reg[4] ? bank_use_reg[1] : bank_use_reg[0];
+  assign read_use_odd   = bank_x_reg[4] ? bank_use_reg[0] : bank_use_reg[1];
   assign write_addr     = {write_ring_row[6:4], head_word[3:1]};
 
-  // Row banks below rd_y mod 16 read the next block of 16 ring rows
-  assign read_wrap      = ~({ROW_BANKS{1'b1}} << rd_y[3:0]);
+  // Row banks below the origin row mod 16 read the next block of 16 ring rows
+  assign read_wrap      = ~({ROW_BANKS{1'b1}} << bank_y_reg[3:0]);
 
   // ---------------------------------------------------------------------------
   // Banks
@@ -206,11 +217,11 @@ module kme_window (
       wire [RAM_ADDR_W-1:0] even_addr;
       wire [RAM_ADDR_W-1:0] odd_addr;
 
-      // Ring row of this bank within rows rd_y to rd_y + 15
-      assign read_block = rd_y[6:4] + {2'b00, read_wrap[b]};
+      // Ring row of this bank within the 16 rows from the origin
+      assign read_block = bank_y_reg[6:4] + {2'b00, read_wrap[b]};
       assign write_here = write_go && (write_ring_row[3:0] == b);
-      assign even_ce    = (read_go && read_use_even) || (write_here && head_en[0]);
-      assign odd_ce     = (read_go && read_use_odd) || (write_here && head_en[1]);
+      assign even_ce    = (bank_read_reg && read_use_even) || (write_here && head_en[0]);
+      assign odd_ce     = (bank_read_reg && read_use_odd) || (write_here && head_en[1]);
       assign even_addr  = write_go ? write_addr : {read_block, read_pair_even};
       assign odd_addr   = write_go ? write_addr : {read_block, read_pair_odd};
 
@@ -256,8 +267,14 @@ module kme_window (
   reg  [`KME_TILE_BITS-1:0] rs_tile_reg;
   wire [`KME_TILE_BITS-1:0] aligned_tile;
 
+  // Reads accepted before job_clear still return their tiles
   always @(posedge clk) begin
     if (!rst_n) begin
+      bank_read_reg  <= 1'b0;
+      bank_x_reg     <= 8'd0;
+      bank_y_reg     <= 7'd0;
+      bank_use_reg   <= 2'b00;
+      bank_tag_reg   <= {`KME_TAG_W{1'b0}};
       rd1_valid_reg  <= 1'b0;
       rd1_tag_reg    <= {`KME_TAG_W{1'b0}};
       rd1_odd_reg    <= 1'b0;
@@ -267,13 +284,20 @@ module kme_window (
       rs_valid_reg   <= 1'b0;
       rs_tag_reg     <= {`KME_TAG_W{1'b0}};
     end else begin
-      rd1_valid_reg <= read_go;
+      bank_read_reg <= read_go;
       if (read_go) begin
-        rd1_tag_reg    <= rd_tag;
-        rd1_odd_reg    <= rd_x[4];
-        rd1_use_reg    <= rd_use;
-        rd1_shift_reg  <= rd_x[3:0];
-        rd1_rotate_reg <= rd_y[3:0];
+        bank_x_reg   <= rd_x[7:0];
+        bank_y_reg   <= rd_y[6:0];
+        bank_use_reg <= rd_use;
+        bank_tag_reg <= rd_tag;
+      end
+      rd1_valid_reg <= bank_read_reg;
+      if (bank_read_reg) begin
+        rd1_tag_reg    <= bank_tag_reg;
+        rd1_odd_reg    <= bank_x_reg[4];
+        rd1_use_reg    <= bank_use_reg;
+        rd1_shift_reg  <= bank_x_reg[3:0];
+        rd1_rotate_reg <= bank_y_reg[3:0];
       end
       rs_valid_reg <= rd1_valid_reg;
       if (rd1_valid_reg) begin

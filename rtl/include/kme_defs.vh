@@ -54,8 +54,8 @@
 `define KME_TAG_W          8
 `define KME_REC_IDX_W      7
 `define KME_REC_COUNT_W    32
-`define KME_WIN_RD_LAT     2
-`define KME_CB_RD_LAT      2
+`define KME_WIN_RD_LAT     3
+`define KME_CB_RD_LAT      3
 `define KME_SAD_LAT        6
 
 // Predictors and the vector field

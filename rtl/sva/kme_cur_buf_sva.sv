@@ -30,6 +30,7 @@ module kme_cur_buf_sva (
     input logic                      push,
     input logic                      pop,
     input logic                      read_go,
+    input logic                      bank_read_reg,
     input logic                      write_go,
     input logic [               1:0] head_slot,
     input logic [               3:0] fifo_level_reg,
@@ -44,6 +45,7 @@ module kme_cur_buf_sva (
   localparam logic [3:0] FIFO_DEPTH = 4'd8;
   localparam logic [3:0] FIFO_HALF  = 4'd4;
   localparam int         SLOTS      = 4;
+  localparam int         RD_LAT     = `KME_CB_RD_LAT;
 
   // ---------------------------------------------------------------------------
   // Own count of queued writes per slot
@@ -97,19 +99,19 @@ module kme_cur_buf_sva (
     else $error("read of slot %0d with writes queued", rd_slot);
 
   a_read_exclusive: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
-      read_go |-> !write_go)
+      bank_read_reg |-> !write_go)
     else $error("read won a write cycle");
 
   a_write_when_full: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
-      fifo_level_reg > FIFO_HALF |-> !rd_ready && write_go)
+      fifo_level_reg > FIFO_HALF |-> !rd_ready && (write_go || bank_read_reg))
     else $error("no write in a cycle with the FIFO over half");
 
   a_rs_after: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
-      read_go |-> ##2 rs_valid && rs_tag == $past(rd_tag, 2))
-    else $error("read response missing two cycles after the transfer");
+      read_go |-> ##RD_LAT rs_valid && rs_tag == $past(rd_tag, RD_LAT))
+    else $error("read response missing %0d cycles after the transfer", RD_LAT);
 
   a_rs_only: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
-      rs_valid |-> $past(read_go, 2))
+      rs_valid |-> $past(read_go, RD_LAT))
     else $error("read response without a transfer");
 
   // ---------------------------------------------------------------------------

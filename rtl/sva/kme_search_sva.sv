@@ -83,7 +83,8 @@ module kme_search_sva (
   localparam int N = `KME_CTX_N;
   localparam int CB_LAT = `KME_CB_RD_LAT;
   localparam int WIN_LAT = `KME_WIN_RD_LAT;
-  localparam int ISSUE_TO_RESULT = WIN_LAT + `KME_SAD_LAT;
+  localparam int OPERAND_LAT = WIN_LAT + 1;
+  localparam int ISSUE_TO_RESULT = OPERAND_LAT + `KME_SAD_LAT;
   localparam int PRED_LAT = `KME_PRED_LAT;
 
   // ---------------------------------------------------------------------------
@@ -186,15 +187,17 @@ module kme_search_sva (
   a_issue_one :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) $onehot0(pt_grant));
 
-  // A grant in the cycle that reset is sampled never reaches the array. The
+  // A grant reaches the array only if reset stayed high on its way. The
   // grant of a streamed point comes with its last tile.
-  a_operands_two_cycles :
+  logic [OPERAND_LAT-2:0] rst_n_hist = '0;
+
+  always @(posedge clk) rst_n_hist <= {rst_n_hist[OPERAND_LAT-3:0], rst_n};
+
+  a_operands_after_issue :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
     (sad_in_valid && sad_in_last) == ($past(
-      pt_grant != '0 && rst_n, 2
-  ) && $past(
-      rst_n, 1
-  )));
+      pt_grant != '0 && rst_n, OPERAND_LAT
+  ) && (&rst_n_hist)));
 
   // ---------------------------------------------------------------------------
   // Tiles of one point stay together in the accumulator

@@ -33,6 +33,7 @@ module kme_window_sva (
     input logic                       push,
     input logic                       pop,
     input logic                       read_go,
+    input logic                       bank_read_reg,
     input logic                       write_go,
     input logic [                3:0] fifo_level_reg,
     input logic [    `KME_WORD_W-1:0] head_word,
@@ -49,6 +50,7 @@ module kme_window_sva (
 
   localparam logic [3:0] FIFO_DEPTH  = 4'd8;
   localparam logic [3:0] FIFO_HALF   = 4'd4;
+  localparam int         RD_LAT      = `KME_WIN_RD_LAT;
   localparam word_t      RING_WORDS  = `KME_RING_WORDS;
   localparam word_t      CLAIM_ROOM  = `KME_RING_WORDS - `KME_STRIPE_WORDS;
 
@@ -171,15 +173,15 @@ module kme_window_sva (
     else $error("landing FIFO underflow");
 
   a_read_exclusive: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
-      read_go |-> !write_go)
+      bank_read_reg |-> !write_go)
     else $error("read won a write cycle");
 
   a_write_when_full: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
-      fifo_level_reg > FIFO_HALF |-> !rd_ready && write_go)
+      fifo_level_reg > FIFO_HALF |-> !rd_ready && (write_go || bank_read_reg))
     else $error("no write in a cycle with the FIFO over half");
 
   a_write_when_idle: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
-      fifo_level_reg != 4'd0 && !rd_valid |-> write_go)
+      fifo_level_reg != 4'd0 && !bank_read_reg |-> write_go)
     else $error("write held back with no read");
 
   // ---------------------------------------------------------------------------
@@ -196,11 +198,11 @@ module kme_window_sva (
     else $error("read request dropped or changed before ready");
 
   a_rs_after: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
-      read_go |-> ##2 rs_valid && rs_tag == $past(rd_tag, 2))
-    else $error("read response missing two cycles after the transfer");
+      read_go |-> ##RD_LAT rs_valid && rs_tag == $past(rd_tag, RD_LAT))
+    else $error("read response missing %0d cycles after the transfer", RD_LAT);
 
   a_rs_only: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
-      rs_valid |-> $past(read_go, 2))
+      rs_valid |-> $past(read_go, RD_LAT))
     else $error("read response without a transfer");
 
 endmodule

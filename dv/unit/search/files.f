@@ -3,6 +3,8 @@ rtl/kme_sad_array.v
 rtl/kme_reuse.v
 rtl/kme_search_vcost.v
 rtl/kme_search_visited.v
+rtl/kme_search_ctx_pred.v
+rtl/kme_search_ctx_geom.v
 rtl/kme_search_ctx.v
 rtl/kme_search_issue.v
 rtl/kme_search_ctu.v

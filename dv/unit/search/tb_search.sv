@@ -295,9 +295,10 @@ module tb_search;
   int                        pa_pipe_y             [ 4];
   int                        pa_pipe_pmv_x;
   int                        pa_pipe_pmv_y;
-  logic                      cb_pipe_valid;
-  logic [    `KME_TAG_W-1:0] cb_pipe_tag;
-  logic [`KME_TILE_BITS-1:0] cb_pipe_tile;
+  localparam int CB_LAT = `KME_CB_RD_LAT;
+  logic                      cb_pipe_valid         [CB_LAT-1];
+  logic [    `KME_TAG_W-1:0] cb_pipe_tag           [CB_LAT-1];
+  logic [`KME_TILE_BITS-1:0] cb_pipe_tile          [CB_LAT-1];
 
   localparam int SLOTS = 128;
 
@@ -335,14 +336,14 @@ module tb_search;
       cb_slot_full  <= 4'd0;
       cb_rd_ready   <= 1'b0;
       cb_rs_valid   <= 1'b0;
-      cb_pipe_valid <= 1'b0;
+      cb_pipe_valid <= '{default: 1'b0};
       res_ctu_ready <= 1'b0;
       pred_idle();
     end else if (job_clear || !running) begin
       ctu_valid     <= 1'b0;
       cb_slot_full  <= 4'd0;
       cb_rs_valid   <= 1'b0;
-      cb_pipe_valid <= 1'b0;
+      cb_pipe_valid <= '{default: 1'b0};
       res_ctu_ready <= 1'b0;
       pred_idle();
     end else begin
@@ -585,10 +586,15 @@ module tb_search;
     cb_slot_full  <= full;
 
     cb_rd_ready   <= chance(cb_ready_pct);
-    cb_rs_valid   <= cb_pipe_valid;
-    cb_rs_tag     <= cb_pipe_tag;
-    cb_rs_tile    <= cb_pipe_tile;
-    cb_pipe_valid <= 1'b0;
+    cb_rs_valid   <= cb_pipe_valid[CB_LAT-2];
+    cb_rs_tag     <= cb_pipe_tag[CB_LAT-2];
+    cb_rs_tile    <= cb_pipe_tile[CB_LAT-2];
+    for (int i = CB_LAT - 2; i > 0; i--) begin
+      cb_pipe_valid[i] <= cb_pipe_valid[i-1];
+      cb_pipe_tag[i]   <= cb_pipe_tag[i-1];
+      cb_pipe_tile[i]  <= cb_pipe_tile[i-1];
+    end
+    cb_pipe_valid[0] <= 1'b0;
     if (cb_rd_valid && cb_rd_ready) begin
       int k = slot_ctu[cb_rd_slot];
       int ctx = cb_rd_tag[1:0];
@@ -623,9 +629,9 @@ module tb_search;
               10'(below(1024));
         end
       end
-      cb_pipe_valid <= 1'b1;
-      cb_pipe_tag   <= cb_rd_tag;
-      cb_pipe_tile  <= tile;
+      cb_pipe_valid[0] <= 1'b1;
+      cb_pipe_tag[0]   <= cb_rd_tag;
+      cb_pipe_tile[0]  <= tile;
     end
   endtask
 

@@ -35,9 +35,10 @@ module tb_search_win #(
   int                        released_rows;
   int                        cycle;
   int                        land_at       [$];
-  logic                      pipe_valid;
-  logic [    `KME_TAG_W-1:0] pipe_tag;
-  logic [`KME_TILE_BITS-1:0] pipe_tile;
+  localparam int RD_LAT = `KME_WIN_RD_LAT;
+  logic                      pipe_valid    [RD_LAT-1];
+  logic [    `KME_TAG_W-1:0] pipe_tag      [RD_LAT-1];
+  logic [`KME_TILE_BITS-1:0] pipe_tile     [RD_LAT-1];
 
   assign gd_band = band[`KME_CTU_IDX_W-1:0];
   assign gd_mid  = mid[`KME_WORD_W-1:0];
@@ -107,14 +108,19 @@ module tb_search_win #(
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_ready   <= 1'b0;
-      pipe_valid <= 1'b0;
+      pipe_valid <= '{default: 1'b0};
       rs_valid   <= 1'b0;
     end else begin
       rd_ready   <= chance(win_ready_pct);
-      rs_valid   <= pipe_valid;
-      rs_tag     <= pipe_tag;
-      rs_tile    <= pipe_tile;
-      pipe_valid <= 1'b0;
+      rs_valid   <= pipe_valid[RD_LAT-2];
+      rs_tag     <= pipe_tag[RD_LAT-2];
+      rs_tile    <= pipe_tile[RD_LAT-2];
+      for (int i = RD_LAT - 2; i > 0; i--) begin
+        pipe_valid[i] <= pipe_valid[i-1];
+        pipe_tag[i]   <= pipe_tag[i-1];
+        pipe_tile[i]  <= pipe_tile[i-1];
+      end
+      pipe_valid[0] <= 1'b0;
 
       if (rd_valid && rd_ready) begin
         automatic int ctx = rd_tag[1:0];
@@ -165,9 +171,9 @@ module tb_search_win #(
             tile[10*(16*i+j)+:10] = 10'(value);
           end
         end
-        pipe_valid <= 1'b1;
-        pipe_tag   <= rd_tag;
-        pipe_tile  <= tile;
+        pipe_valid[0] <= 1'b1;
+        pipe_tag[0]   <= rd_tag;
+        pipe_tile[0]  <= tile;
       end
     end
   end

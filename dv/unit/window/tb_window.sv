@@ -224,7 +224,8 @@ module tb_window;
         end else begin
           expect_t e;
           e = pending.pop_front();
-          if (cycle != e.cycle + 2) fail($sformatf("response after %0d cycles", cycle - e.cycle));
+          if (cycle != e.cycle + `KME_WIN_RD_LAT)
+            fail($sformatf("response after %0d cycles", cycle - e.cycle));
           if (rs_tag !== e.tag) fail($sformatf("tag %0h, expected %0h", rs_tag, e.tag));
           if (e.check) begin
             for (int k = 0; k < DIM * DIM; k++) begin
