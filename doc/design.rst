@@ -246,6 +246,38 @@ beat per five cycles is far above what the predictors offer.
 
 When ``prm_field_wr`` is clear, beats are taken and dropped.
 
+Read issue
+----------
+
+``kme_fetch_ar`` takes one request per cycle from the three requesters and
+hands it to the AR port through two registers, the AR register that drives
+the port and a skid register behind it. A request is granted in a cycle when
+a requester is valid, the registered issue flag is set, the skid register is
+empty and the unit is not halted. The grant goes to the AR register when that
+register is empty or ``m_axi_arready`` is high, and to the skid register
+otherwise. A skid entry moves to the AR register as soon as the port accepts
+the AR in front of it, and no request is granted in that cycle. At most one
+AR therefore waits behind the port, and with ``m_axi_arready`` high a read
+leaves every cycle.
+
+Every granted read takes an ID from the free list, writes its descriptor and
+counts as in flight from the grant, whichever register it sits in. The issue
+flag is registered from the next-cycle count of reads in flight and of free
+IDs, taken both with and without the grant of the current cycle, so a read
+that completes in cycle t can be replaced by a grant in cycle t + 1 as
+before. The flag is clear in the cycle after ``job_clear``.
+
+Each requester keeps the address of its next read in a register one read
+ahead of the request (``step_addr_reg``), so a grant only selects between
+registers and no adder lies behind it. The band walker fills it in a cycle of
+its own (``ST_STRIPE2``) before the first read of each stripe. The current
+CTU walker fills it in ``ST_PREP`` before the first read of each CTU, and
+also keeps the address of the CTU's first sample row and the row after it, so
+the step from the last co-located read to the sample rows is a select as
+well. Each stripe and each current CTU costs one more cycle than before.
+``halt`` is the only input that is not registered at the grant, so a stop or
+error blocks a grant in the cycle that it rises.
+
 Errors and stop
 ---------------
 
@@ -260,12 +292,14 @@ report the read.
 From then on, and whenever ``job_stop`` is high, no AR or AW is raised, R
 beats and B responses are accepted and dropped, ``fw_ready`` is high and field
 beats are dropped, and no stripe lands and no slot fills. An AR, AW or W
-already raised stays until its transfer, as AXI requires. ``idle`` is high
-when no read is in flight, nothing is waiting to be written to a window or
-slot, no field beat is held and no write waits for its response. This also
-happens in the middle of a job, so job control combines it with
-``search_done``. A failed response that arrives after ``job_stop`` can still
-pulse ``err_valid``, and job control ignores it.
+already raised stays until its transfer, as AXI requires. A read held in the
+AR skid register has not been raised, so it is dropped and leaves the count
+of reads in flight. Its ID stays out of the free list until ``job_clear``
+rebuilds the list. ``idle`` is high when no read is in flight, nothing is
+waiting to be written to a window or slot, no field beat is held and no write
+waits for its response. This also happens in the middle of a job, so job
+control combines it with ``search_done``. A failed response that arrives
+after ``job_stop`` can still pulse ``err_valid``, and job control ignores it.
 
 A restart must never meet a land that the window still holds back. This
 follows from the order of events: ``row_release`` for a row comes only after
@@ -283,8 +317,8 @@ slots always ready and an instant search. The results are listed below.
 Layout     Stripe bytes per   All bytes per   Bound of 32      Cycles per CTU
            cycle              cycle           reads in flight
 =========  =================  ==============  ===============  ===============
-8-bit      7.68               9.84            10.14            1898
-10-bit     14.85              19.06           20.28            1947
+8-bit      7.67               9.82            10.14            1901
+10-bit     14.80              18.99           20.28            1954
 =========  =================  ==============  ===============  ===============
 
 On average 31.6 of the 32 IDs are in use at both depths, so the rate is set by

@@ -177,3 +177,20 @@ the row says so.
        tests with their latency constants taken from the shared defines, the
        search checker's issue-to-result and operand-latency assertions, and
        the top-level CIF and throughput tests, which stay bit-exact.
+   * - Synthesis at 3.0 ns left 11 ps of estimated slack, and all ten worst
+       paths ran from the stop register and from ``m_axi_arready`` through
+       the read limit and free ID checks, the AR grant and each requester's
+       grant into its 40-bit next-address adder (44 cells, fanout 55, -370 ps
+       from ``m_axi_arready`` before buffering).
+     - High
+     - The AR unit grants from registered state alone, a registered issue
+       flag for the read limit and free IDs and an empty skid register
+       behind the AR register, with halt as the last gate. Each requester
+       keeps its next read address one read ahead in a register, so a grant
+       only selects between registers. A halt drops a read held in the skid
+       register. The read rate is unchanged.
+     - Synthesis summary. Fetch unit tests, with four rows that stop or fail
+       a job while slow AR acceptance and short latency keep the skid
+       register in use, the AR checker's grant, issue flag and skid
+       assertions, the requesters' next-address assertions, the rate rows,
+       and the top-level CIF, throughput and SLVERR tests.

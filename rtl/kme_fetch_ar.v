@@ -63,6 +63,18 @@ module kme_fetch_ar #(
   reg     [        1:0] last_grant_next;
   reg     [  CNT_W-1:0] allocated_reg;
   reg     [  CNT_W-1:0] allocated_next;
+  reg                   issue_ok_reg;
+  reg                   issue_ok_next;
+
+  // Skid entry behind a waiting AR
+  reg                   skid_valid_reg;
+  reg                   skid_valid_next;
+  reg     [   ID_W-1:0] skid_id_reg;
+  reg     [   ID_W-1:0] skid_id_next;
+  reg     [ ADDR_W-1:0] skid_addr_reg;
+  reg     [ ADDR_W-1:0] skid_addr_next;
+  reg     [        1:0] skid_len_reg;
+  reg     [        1:0] skid_len_next;
 
   // Free ID list
   reg     [   ID_W-1:0] free_mem_reg    [0:IDS-1];
@@ -109,55 +121,101 @@ module kme_fetch_ar #(
     endcase
   end
 
-  wire            can_issue;
+  // Only registered state and halt decide a load, so the grant never waits
+  // for ar_ready. Halt stays combinational here to stop a load in the cycle
+  // that it rises.
   wire            load;
+  wire            out_free;
+  wire            skid_drop;
   wire [ID_W-1:0] new_id;
 
-  assign can_issue = !halt && (allocated_reg < rd_limit) && (free_count_reg != {CNT_W{1'b0}});
-  assign load      = (|req_valid) && can_issue && (!ar_valid_reg || ar_ready);
+  assign load      = (|req_valid) && issue_ok_reg && !skid_valid_reg && !halt;
+  assign out_free  = !ar_valid_reg || ar_ready;
+  assign skid_drop = skid_valid_reg && halt;
   assign new_id    = free_mem_reg[free_head_reg];
 
   assign req_ready = load ? (3'b001 << pick) : 3'b000;
 
+  // Limit and free IDs for the next cycle, with and without this load
+  wire [CNT_W-1:0] allocated_kept;
+  wire [CNT_W-1:0] allocated_grown;
+  wire [CNT_W-1:0] free_kept;
+  wire [CNT_W-1:0] free_shrunk;
+  wire             ok_kept;
+  wire             ok_grown;
+
+  assign allocated_kept  = allocated_reg - {{(CNT_W - 1) {1'b0}}, release_valid};
+  assign allocated_grown = allocated_reg + {{(CNT_W - 1) {1'b0}}, !release_valid};
+  assign free_kept       = free_count_reg + {{(CNT_W - 1) {1'b0}}, release_valid};
+  assign free_shrunk     = free_count_reg - {{(CNT_W - 1) {1'b0}}, !release_valid};
+  assign ok_kept         = (allocated_kept < rd_limit) && (free_kept != {CNT_W{1'b0}});
+  assign ok_grown        = (allocated_grown < rd_limit) && (free_shrunk != {CNT_W{1'b0}});
+
   // ---------------------------------------------------------------------------
   // Issue and release
   // ---------------------------------------------------------------------------
+  // A skid entry is on no port yet, so a halt drops it with its count. Its ID
+  // stays out of the free list until job_clear rebuilds the list.
   always @(*) begin
     ar_valid_next   = ar_valid_reg;
     ar_id_next      = ar_id_reg;
     ar_addr_next    = ar_addr_reg;
     ar_len_next     = ar_len_reg;
+    skid_valid_next = skid_valid_reg;
+    skid_id_next    = skid_id_reg;
+    skid_addr_next  = skid_addr_reg;
+    skid_len_next   = skid_len_reg;
     last_grant_next = last_grant_reg;
     free_head_next  = free_head_reg;
     free_tail_next  = free_tail_reg;
 
+    if (out_free) begin
+      ar_valid_next = 1'b0;
+      if (skid_valid_reg && !halt) begin
+        ar_valid_next   = 1'b1;
+        ar_id_next      = skid_id_reg;
+        ar_addr_next    = skid_addr_reg;
+        ar_len_next     = skid_len_reg;
+        skid_valid_next = 1'b0;
+      end else if (load) begin
+        ar_valid_next = 1'b1;
+        ar_id_next    = new_id;
+        ar_addr_next  = pick_addr;
+        ar_len_next   = pick_len;
+      end
+    end else if (load) begin
+      skid_valid_next = 1'b1;
+      skid_id_next    = new_id;
+      skid_addr_next  = pick_addr;
+      skid_len_next   = pick_len;
+    end
+
+    if (skid_drop) begin
+      skid_valid_next = 1'b0;
+    end
+
     if (load) begin
-      ar_valid_next   = 1'b1;
-      ar_id_next      = new_id;
-      ar_addr_next    = pick_addr;
-      ar_len_next     = pick_len;
       last_grant_next = pick;
       free_head_next  = free_head_reg + {{(ID_W - 1) {1'b0}}, 1'b1};
-    end else if (ar_ready) begin
-      ar_valid_next = 1'b0;
     end
 
     if (release_valid) begin
       free_tail_next = free_tail_reg + {{(ID_W - 1) {1'b0}}, 1'b1};
     end
 
-    allocated_next  = allocated_reg + {{(CNT_W - 1) {1'b0}}, load} -
-                      {{(CNT_W - 1) {1'b0}}, release_valid};
-    free_count_next = free_count_reg - {{(CNT_W - 1) {1'b0}}, load} +
-                      {{(CNT_W - 1) {1'b0}}, release_valid};
+    allocated_next  = (load ? allocated_grown : allocated_kept) - {{(CNT_W - 1) {1'b0}}, skid_drop};
+    free_count_next = load ? free_shrunk : free_kept;
+    issue_ok_next   = load ? ok_grown : ok_kept;
   end
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
       ar_valid_reg   <= 1'b0;
       ar_id_reg      <= {ID_W{1'b0}};
+      skid_valid_reg <= 1'b0;
       last_grant_reg <= 2'd2;
       allocated_reg  <= {CNT_W{1'b0}};
+      issue_ok_reg   <= 1'b0;
       free_head_reg  <= {ID_W{1'b0}};
       free_tail_reg  <= {ID_W{1'b0}};
       free_count_reg <= ID_COUNT;
@@ -167,8 +225,10 @@ module kme_fetch_ar #(
     end else begin
       ar_valid_reg   <= ar_valid_next;
       ar_id_reg      <= ar_id_next;
+      skid_valid_reg <= skid_valid_next;
       last_grant_reg <= last_grant_next;
       allocated_reg  <= allocated_next;
+      issue_ok_reg   <= issue_ok_next;
       free_head_reg  <= free_head_next;
       free_tail_reg  <= free_tail_next;
       free_count_reg <= free_count_next;
@@ -178,10 +238,13 @@ module kme_fetch_ar #(
     end
   end
 
-  // Address payload and table, qualified by ar_valid and the free list
+  // Payloads and table, qualified by their valid bits and the free list
   always @(posedge clk) begin
-    ar_addr_reg <= ar_addr_next;
-    ar_len_reg  <= ar_len_next;
+    ar_addr_reg   <= ar_addr_next;
+    ar_len_reg    <= ar_len_next;
+    skid_id_reg   <= skid_id_next;
+    skid_addr_reg <= skid_addr_next;
+    skid_len_reg  <= skid_len_next;
     if (load) begin
       table_reg[new_id] <= {pick_desc, pick_addr};
     end

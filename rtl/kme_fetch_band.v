@@ -65,6 +65,7 @@ module kme_fetch_band (
   localparam [3:0] ST_ROWS = 4'd10;
   localparam [3:0] ST_NEXT = 4'd11;
   localparam [3:0] ST_DONE = 4'd12;
+  localparam [3:0] ST_STRIPE2 = 4'd13;
 
   localparam BAND_W = `KME_CTU_IDX_W;
   localparam STRIPE_W = 8;
@@ -139,6 +140,8 @@ module kme_fetch_band (
   reg                    req_valid_next;
   reg     [  ADDR_W-1:0] req_addr_reg;
   reg     [  ADDR_W-1:0] req_addr_next;
+  reg     [  ADDR_W-1:0] step_addr_reg;
+  reg     [  ADDR_W-1:0] step_addr_next;
   reg     [         1:0] req_len_reg;
   reg     [         1:0] req_len_next;
   reg     [  RING_W-1:0] req_row_reg;
@@ -239,6 +242,14 @@ module kme_fetch_band (
   assign pitch_rows = {{(ADDR_W - 22) {1'b0}}, prm_pitch, 6'd0};
   assign pitch_wide = {{(ADDR_W - 16) {1'b0}}, prm_pitch};
 
+  // Next row address, kept one row ahead of the request so that a grant
+  // only selects between registers
+  wire [ADDR_W-1:0] step_base;
+  wire [ADDR_W-1:0] step_sum;
+
+  assign step_base = (state_reg == ST_ROWS) ? step_addr_reg : req_addr_reg;
+  assign step_sum  = step_base + pitch_wide;
+
   // ---------------------------------------------------------------------------
   // Walk
   // ---------------------------------------------------------------------------
@@ -271,6 +282,7 @@ module kme_fetch_band (
     col_x_next       = col_x_reg;
     req_valid_next   = req_valid_reg;
     req_addr_next    = req_addr_reg;
+    step_addr_next   = step_addr_reg;
     req_len_next     = req_len_reg;
     req_row_next     = req_row_reg;
     req_count_next   = req_count_reg;
@@ -364,7 +376,6 @@ module kme_fetch_band (
       end
 
       ST_STRIPE1: begin
-        req_valid_next = 1'b1;
         req_addr_next = first_addr_reg + {{(ADDR_W - 14) {1'b0}}, col_byte};
         req_len_next = !normal ? 2'd0 : prm_ten_bit ? span_reg[5:4] : {1'b0, span_reg[5]};
         req_fill_next = !normal || !span_reg[5];
@@ -375,7 +386,13 @@ module kme_fetch_band (
         req_count_next = top_extra_reg + 7'd1;
         next_ring_next = second_ring_reg;
         rows_left_next = nsrc_reg;
-        state_next = ST_ROWS;
+        state_next = ST_STRIPE2;
+      end
+
+      ST_STRIPE2: begin
+        req_valid_next = 1'b1;
+        step_addr_next = step_sum;
+        state_next     = ST_ROWS;
       end
 
       // One read per source row. Rows above the picture share the first
@@ -386,7 +403,8 @@ module kme_fetch_band (
             req_valid_next = 1'b0;
             state_next     = ST_NEXT;
           end else begin
-            req_addr_next  = req_addr_reg + pitch_wide;
+            req_addr_next  = step_addr_reg;
+            step_addr_next = step_sum;
             req_row_next   = next_ring_reg;
             next_ring_next = next_ring_reg + 7'd1;
             req_count_next = (rows_left_reg == 8'd2) ? bot_extra_reg + 7'd1 : 7'd1;
@@ -501,6 +519,7 @@ module kme_fetch_band (
     span_reg       <= span_next;
     col_x_reg      <= col_x_next;
     req_addr_reg   <= req_addr_next;
+    step_addr_reg  <= step_addr_next;
     req_len_reg    <= req_len_next;
     req_row_reg    <= req_row_next;
     req_count_reg  <= req_count_next;

@@ -50,6 +50,7 @@ module kme_fetch_cur (
   localparam [2:0] ST_FIELD = 3'd4;
   localparam [2:0] ST_ROWS = 3'd5;
   localparam [2:0] ST_DONE = 3'd6;
+  localparam [2:0] ST_PREP = 3'd7;
 
   localparam IDX_W = `KME_CTU_IDX_W;
   localparam ADDR_W = `KME_AXI_ADDR_W;
@@ -115,6 +116,11 @@ module kme_fetch_cur (
   reg               req_valid_next;
   reg  [ADDR_W-1:0] req_addr_reg;
   reg  [ADDR_W-1:0] req_addr_next;
+  reg  [ADDR_W-1:0] step_addr_reg;
+  reg  [ADDR_W-1:0] step_addr_next;
+  reg  [ADDR_W-1:0] rows_addr_reg;
+  reg  [ADDR_W-1:0] rows_addr_next;
+  reg  [ADDR_W-1:0] rows_step_reg;
   reg  [       1:0] req_len_reg;
   reg  [       1:0] req_len_next;
   reg               req_field_reg;
@@ -157,6 +163,10 @@ module kme_fetch_cur (
   wire              slot_ok;
   wire              fire;
   wire              fill_ok;
+  wire [ADDR_W-1:0] start_addr;
+  wire [ADDR_W-1:0] step_base;
+  wire [ADDR_W-1:0] step_stride;
+  wire [ADDR_W-1:0] step_sum;
 
   assign ctu_x = {2'b00, col_reg, 6'd0};
   assign ctu_y = {2'b00, row_reg, 6'd0};
@@ -177,6 +187,13 @@ module kme_fetch_cur (
   assign fire = req_valid_reg && req_ready;
   assign fill_ok = busy_reg[fill_ptr_reg] && (cnt_reg[fill_ptr_reg] == 7'd0);
 
+  // Next read address, kept one read ahead of the request so that a grant
+  // only selects between registers
+  assign start_addr = anchor_reg + ctu_byte;
+  assign step_base = (state_reg == ST_PREP) ? req_addr_reg : step_addr_reg;
+  assign step_stride = req_field_reg ? field_wide : pitch_wide;
+  assign step_sum = step_base + step_stride;
+
   assign desc_ready = (state_reg == ST_DESC) && !halt;
 
   // ---------------------------------------------------------------------------
@@ -196,6 +213,8 @@ module kme_fetch_cur (
     slot_next         = slot_reg;
     req_valid_next    = req_valid_reg;
     req_addr_next     = req_addr_reg;
+    step_addr_next    = step_addr_reg;
+    rows_addr_next    = rows_addr_reg;
     req_len_next      = req_len_reg;
     req_field_next    = req_field_reg;
     req_row_next      = req_row_reg;
@@ -247,22 +266,27 @@ module kme_fetch_cur (
         if (!halt && slot_ok) begin
           busy_next[slot_reg] = 1'b1;
           cnt_next[slot_reg]  = slot_reads;
-          req_valid_next      = 1'b1;
           req_row_next        = 6'd0;
+          rows_addr_next      = start_addr;
+          state_next          = ST_PREP;
           if (prm_coloc) begin
             req_field_next = 1'b1;
             req_addr_next  = field_anchor_reg + field_byte;
             req_len_next   = 2'd0;
             req_lim_next   = 6'd0;
-            state_next     = ST_FIELD;
           end else begin
             req_field_next = 1'b0;
-            req_addr_next  = anchor_reg + ctu_byte;
+            req_addr_next  = start_addr;
             req_len_next   = row_len;
             req_lim_next   = row_lim;
-            state_next     = ST_ROWS;
           end
         end
+      end
+
+      ST_PREP: begin
+        req_valid_next = 1'b1;
+        step_addr_next = step_sum;
+        state_next     = req_field_reg ? ST_FIELD : ST_ROWS;
       end
 
       // Co-located unit rows go ahead of the samples of the same slot
@@ -270,14 +294,16 @@ module kme_fetch_cur (
         if (fire) begin
           if (req_row_reg[2:0] + 3'd1 == nunits_reg) begin
             req_field_next = 1'b0;
-            req_addr_next  = anchor_reg + ctu_byte;
+            req_addr_next  = rows_addr_reg;
+            step_addr_next = rows_step_reg;
             req_len_next   = row_len;
             req_lim_next   = row_lim;
             req_row_next   = 6'd0;
             state_next     = ST_ROWS;
           end else begin
-            req_addr_next = req_addr_reg + field_wide;
-            req_row_next  = req_row_reg + 6'd1;
+            req_addr_next  = step_addr_reg;
+            step_addr_next = step_sum;
+            req_row_next   = req_row_reg + 6'd1;
           end
         end
       end
@@ -289,8 +315,9 @@ module kme_fetch_cur (
             slot_next      = slot_reg + 2'd1;
             state_next     = last_reg ? ST_DONE : ST_DESC;
           end else begin
-            req_addr_next = req_addr_reg + pitch_wide;
-            req_row_next  = req_row_reg + 6'd1;
+            req_addr_next  = step_addr_reg;
+            step_addr_next = step_sum;
+            req_row_next   = req_row_reg + 6'd1;
           end
         end
       end
@@ -367,11 +394,16 @@ module kme_fetch_cur (
     end
   end
 
-  // Request payload, qualified by req_valid
+  // Request payload, qualified by req_valid. rows_step_reg follows
+  // rows_addr_reg without an enable, because rows_addr_reg is set in ST_SLOT
+  // and the sum settles in ST_PREP, before the first grant.
   always @(posedge clk) begin
-    req_addr_reg <= req_addr_next;
-    req_len_reg  <= req_len_next;
-    req_lim_reg  <= req_lim_next;
+    req_addr_reg  <= req_addr_next;
+    step_addr_reg <= step_addr_next;
+    rows_addr_reg <= rows_addr_next;
+    rows_step_reg <= rows_addr_reg + pitch_wide;
+    req_len_reg   <= req_len_next;
+    req_lim_reg   <= req_lim_next;
   end
 
   // ---------------------------------------------------------------------------

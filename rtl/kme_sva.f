@@ -14,3 +14,5 @@ rtl/sva/kme_search_issue_sva.sv
 rtl/sva/kme_search_sva.sv
 rtl/sva/kme_window_sva.sv
 rtl/sva/kme_results_store_sva.sv
+rtl/sva/kme_fetch_ar_sva.sv
+rtl/sva/kme_fetch_cur_sva.sv

@@ -8,6 +8,8 @@ rtl/kme_fetch_field.v
 rtl/kme_fetch.v
 rtl/sva/kme_fetch_sva.sv
 rtl/sva/kme_fetch_band_sva.sv
+rtl/sva/kme_fetch_ar_sva.sv
+rtl/sva/kme_fetch_cur_sva.sv
 dv/unit/fetch/tb_fetch_pkg.sv
 dv/unit/fetch/tb_fetch_axi.sv
 dv/unit/fetch/tb_fetch_win.sv
