@@ -22,6 +22,27 @@ module kme_search_visited #(
   localparam POINT_W = `KME_MV_X_W + `KME_MV_Y_W;
 
   // ---------------------------------------------------------------------------
+  // Push stage
+  // ---------------------------------------------------------------------------
+  // A pushed point joins the list one cycle late, so that the issue grant
+  // that makes the push does not also reach every list register. A point
+  // checked in that cycle may miss, which only costs a repeated evaluation.
+  reg               push_reg;
+  reg [POINT_W-1:0] push_point_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      push_reg <= 1'b0;
+    end else begin
+      push_reg <= push;
+    end
+  end
+
+  always @(posedge clk) begin
+    push_point_reg <= {push_x, push_y};
+  end
+
+  // ---------------------------------------------------------------------------
   // Point list
   // ---------------------------------------------------------------------------
   // Entry 0 is the newest. A full list drops its oldest point, which only
@@ -34,14 +55,14 @@ module kme_search_visited #(
       used_reg <= {DEPTH{1'b0}};
     end else if (clear) begin
       used_reg <= {DEPTH{1'b0}};
-    end else if (push) begin
+    end else if (push_reg) begin
       used_reg <= {used_reg[DEPTH-2:0], 1'b1};
     end
   end
 
   always @(posedge clk) begin
-    if (push) begin
-      point_reg <= {point_reg[(DEPTH-1)*POINT_W-1:0], push_x, push_y};
+    if (push_reg) begin
+      point_reg <= {point_reg[(DEPTH-1)*POINT_W-1:0], push_point_reg};
     end
   end
 
