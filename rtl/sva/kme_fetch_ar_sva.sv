@@ -34,8 +34,9 @@ module kme_fetch_ar_sva (
   // ---------------------------------------------------------------------------
   // Checker state
   // ---------------------------------------------------------------------------
-  // The registered issue decision restarts from zero after a clear and no
-  // longer follows the count once a halt has dropped a skid entry.
+  // The registered issue decision restarts from zero after a clear, misses
+  // the next job's read limit in the job_clear cycle itself, and no longer
+  // follows the count once a halt has dropped a skid entry.
   logic past_clear;
   logic dropped;
 
@@ -75,7 +76,7 @@ module kme_fetch_ar_sva (
 
   a_issue_ok :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
-      !past_clear && !dropped |->
+      !job_clear && !past_clear && !dropped |->
       issue_ok_reg == (allocated_reg < rd_limit && free_count_reg != '0));
 
   // ---------------------------------------------------------------------------
