@@ -41,15 +41,17 @@ CONTROL_WORDS = re.compile(
 # First test to run against a mutant of each unit
 TEST_OF = {
     'regs': 'unit_regs', 'job_ctrl': 'unit_job_ctrl', 'fetch': 'fetch_two_ref',
-    'window': 'unit_window', 'cur_buf': 'unit_cur_buf', 'sad': 'unit_sad_s1',
-    'reuse': 'unit_reuse_s1', 'search': 'search_random_s1', 'results': 'unit_results_s1',
+    'fetch_field': 'fetch_fields', 'window': 'unit_window', 'cur_buf': 'unit_cur_buf',
+    'sad': 'unit_sad_s1', 'reuse': 'unit_reuse_s1', 'search': 'search_random_s1',
+    'dispatch': 'dispatch_random_s1', 'pred': 'pred_random_s1', 'results': 'unit_results_s1',
 }
 
 UNIT_OF = {
     'kme_regs': 'regs', 'kme_job_ctrl': 'job_ctrl', 'kme_ctu_walk': 'job_ctrl',
     'kme_fetch': 'fetch', 'kme_window': 'window', 'kme_ram_sp': 'window',
     'kme_cur_buf': 'cur_buf', 'kme_sad': 'sad', 'kme_reuse': 'reuse',
-    'kme_search': 'search', 'kme_results': 'results',
+    'kme_search': 'search', 'kme_search_dispatch': 'dispatch', 'kme_pred': 'pred',
+    'kme_fetch_field': 'fetch_field', 'kme_results': 'results',
 }
 
 
@@ -82,6 +84,21 @@ def candidate_lines(rtl_dir):
     return control, data
 
 
+def added_lines(commit):
+    """Lines of rtl/ added or changed since the given commit, as path:number."""
+    diff = subprocess.run(['git', 'diff', '-U0', commit, '--', 'rtl'], stdout=subprocess.PIPE,
+                          text=True, check=True).stdout
+    added, path = set(), None
+    for line in diff.splitlines():
+        if line.startswith('+++ '):
+            path = line[6:] if line.startswith('+++ b/') else None
+        elif line.startswith('@@') and path:
+            span = re.search(r'\+(\d+)(?:,(\d+))?', line)
+            start, length = int(span.group(1)), int(span.group(2) or '1')
+            added.update(f'{path}:{number}' for number in range(start, start + length))
+    return added
+
+
 def shuf(entries, count, seed):
     source = subprocess.run(['openssl', 'enc', '-aes-256-ctr', '-pass', f'pass:{seed}',
                              '-nosalt', '-pbkdf2'], input=b'\0' * 65536,
@@ -107,19 +124,79 @@ def mutate(text):
     return None
 
 
+def relocate(rows):
+    """Follow each row's line after edits, and retire the rows whose line is gone.
+
+    A line that moved, or that only changed its spacing, is found again by
+    its text with spacing ignored when that text occurs once in the file. A
+    line whose text no longer occurs, or occurs more than once, is gone. Its
+    row stays in the table as retired, so that its number is never reused,
+    and is no longer run.
+    """
+    def squeeze(text):
+        return ' '.join(text.split())
+
+    kept = []
+    for row in rows:
+        if row['result'].startswith('retired'):
+            kept.append(row)
+            continue
+        lines = [line.strip() for line in open(row['file']).read().split('\n')] \
+            if os.path.exists(row['file']) else []
+        index = int(row['line']) - 1
+        if index < len(lines) and lines[index] == row['old']:
+            kept.append(row)
+            continue
+        matches = [number for number, text in enumerate(lines, 1)
+                   if squeeze(text) == squeeze(row['old'])]
+        if len(matches) != 1:
+            print(f'row {row["id"]}: {row["file"]} line {row["line"]} is gone, row retired')
+            row['result'] = 'retired: line gone'
+            kept.append(row)
+            continue
+        text = lines[matches[0] - 1]
+        if text != row['old']:
+            new = mutate(text)
+            if new is None or squeeze(new) != squeeze(row['new']):
+                print(f'row {row["id"]}: {row["file"]} line {row["line"]} is gone, row retired')
+                row['result'] = 'retired: line gone'
+                kept.append(row)
+                continue
+            row['old'], row['new'] = text, new.strip()
+        print(f'row {row["id"]}: {row["file"]} line {row["line"]} moved to {matches[0]}')
+        row['line'] = str(matches[0])
+        kept.append(row)
+    return kept
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--table', default='dv/mutants/mutants.csv')
     parser.add_argument('--count', type=int, default=30)
     parser.add_argument('--seed', default='kme-mutants-1')
+    parser.add_argument('--since', help='draw only from lines added since this commit')
+    parser.add_argument('--relocate', action='store_true',
+                        help='only follow moved lines and drop rows whose line is gone')
     args = parser.parse_args()
 
     rows = []
     if os.path.exists(args.table):
         rows = list(csv.DictReader(open(args.table)))
+    fields = ['id', 'unit', 'kind', 'file', 'line', 'old', 'new', 'test', 'result']
+    if args.relocate:
+        rows = relocate(rows)
+        with open(args.table, 'w', newline='') as handle:
+            writer = csv.DictWriter(handle, fieldnames=fields)
+            writer.writeheader()
+            writer.writerows(rows)
+        return 0
     taken = {(row['file'], row['line']) for row in rows}
 
     control, data = candidate_lines('rtl')
+    if args.since:
+        fresh = added_lines(args.since)
+        control = [entry for entry in control if entry in fresh]
+        data = [entry for entry in data if entry in fresh]
     control = [entry for entry in control if tuple(entry.split(':')) not in taken]
     data = [entry for entry in data if tuple(entry.split(':')) not in taken]
     half = args.count // 2
@@ -138,7 +215,6 @@ def main():
                          old=old.strip(), new=new.strip(), test=TEST_OF[unit], result='not run'))
         next_id += 1
 
-    fields = ['id', 'unit', 'kind', 'file', 'line', 'old', 'new', 'test', 'result']
     with open(args.table, 'w', newline='') as handle:
         writer = csv.DictWriter(handle, fieldnames=fields)
         writer.writeheader()

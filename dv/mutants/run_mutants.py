@@ -8,6 +8,10 @@ Each mutant is applied to a copy of rtl/ and dv/ in its own folder, and the
 row's test is run there. The mutant is killed when the test fails in
 simulation, the cycle watchdog included. A copy that does not build, a
 changed line or a wall-clock time-out is reported as such and fails the run.
+
+A row whose test is "equivalence:MODULE" is a survivor that no test can see.
+eqy then compares MODULE of the copy with MODULE of the tree, and the row
+passes only when the proof finishes and finds them equivalent.
 """
 import argparse
 import concurrent.futures
@@ -30,6 +34,38 @@ def find_test(name):
     return None
 
 
+def file_list(path):
+    includes, sources = [], []
+    for line in open(path):
+        line = line.strip()
+        if line.startswith('+incdir+'):
+            includes.append(line[len('+incdir+'):])
+        elif line:
+            sources.append(line)
+    return includes, sources
+
+
+def prove_equivalent(folder, module, timeout):
+    includes, sources = file_list('rtl/kme.f')
+    _, macros = file_list('rtl/kme_macros.f')
+    include_args = ' '.join(f'-I {os.path.abspath(path)}' for path in includes)
+    sections = []
+    for side, root in (('gold', os.getcwd()), ('gate', os.path.abspath(folder))):
+        files = ' '.join(os.path.join(root, path) for path in sources)
+        models = ' '.join(os.path.join(root, path) for path in macros)
+        sections.append(f'[{side}]\nread_verilog -lib {models}\n'
+                        f'read_verilog {include_args} {files}\nprep -top {module}\n')
+    config = ''.join(sections) + '\n[strategy simple]\nuse sat\ndepth 5\n'
+    open(os.path.join(folder, 'equiv.eqy'), 'w').write(config)
+    try:
+        result = subprocess.run(['eqy', '-f', 'equiv.eqy'], cwd=folder, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return 'time-out'
+    open(os.path.join(folder, 'equiv.log'), 'w').write(result.stdout)
+    return 'proved equivalent' if result.returncode == 0 else 'not proved'
+
+
 def run_one(row, build, timeout):
     folder = os.path.join(build, f'm{int(row["id"]):02d}')
     shutil.rmtree(folder, ignore_errors=True)
@@ -44,6 +80,8 @@ def run_one(row, build, timeout):
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row['new']
     open(target, 'w').write('\n'.join(lines))
+    if row['test'].startswith('equivalence:'):
+        return prove_equivalent(folder, row['test'].split(':', 1)[1], timeout)
     list_path = find_test(row['test'])
     if list_path is None:
         return 'test not found'
@@ -74,7 +112,7 @@ def main():
 
     rows = list(csv.DictReader(open(args.table)))
     live = {line.strip() for line in open(args.live) if line.strip() and not line.startswith('#')}
-    waived = {row['id'] for row in rows if row['result'].startswith('waived')}
+    waived = {row['id'] for row in rows if row['result'].startswith(('waived', 'retired'))}
     selected = [row for row in rows if row['unit'] in live and row['id'] not in waived]
     if not selected:
         sys.exit('no mutant selected')
@@ -82,7 +120,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(lambda row: run_one(row, args.build, args.timeout), selected))
     for row, outcome in zip(selected, outcomes):
-        ok = outcome == 'killed'
+        ok = outcome in ('killed', 'proved equivalent')
         killed += ok
         failed += not ok
         print(f'{"PASS" if ok else "FAIL":5s} mutant {row["id"]:>3s} {row["unit"]:10s} {outcome:15s} '
