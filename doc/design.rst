@@ -309,9 +309,10 @@ resident.
 Read rate
 ---------
 
-The unit test measures the read rate at 3840x256 with two references, RX 64,
-RY 32, 32 reads in flight, uniform latency of 100 to 300 cycles, windows and
-slots always ready and an instant search. The results are listed below.
+The fetch unit test measures the read rate at 3840x256 with two references,
+RX 64, RY 32, 32 reads in flight, uniform latency of 100 to 300 cycles,
+windows and slots always ready and an instant search (make test, rows
+fetch_rate_8bit and fetch_rate_10bit). The results are listed below.
 
 =========  =================  ==============  ===============  ===============
 Layout     Stripe bytes per   All bytes per   Bound of 32      Cycles per CTU
@@ -737,20 +738,22 @@ array cycles as it has tiles.
 Rate
 ----
 
-The unit test measures the SAD array use with four contexts. The results are
-listed below. The first three cases have every stand-in always ready, and in
+The search unit test measures the SAD array use with four contexts, with the
+loop of 11 cycles from issue to best-cost update (make test, rows search_util,
+search_b8_util, search_b8_rate and search_b8_pred_wide, search_b32_pred_wide
+and search_b64_pred_wide). The results are listed below. The first three cases have every stand-in always ready, and in
 the 1928-wide cases the stand-ins are ready 70 to 90 % of the time.
 
 =======================================================  ======  ==========  ==============
 Case                                                     Block   Array busy  Cycles per CTU
 =======================================================  ======  ==========  ==============
-256x128, one reference, RX 32, RY 16, CAP 32             16x16   70 %        \-
-256x128, one reference, RX 32, RY 16, CAP 32             8x8     74 %        \-
-3840x64, two references, RX 64, RY 32, CAP 16, SPATIAL   8x8     78 %        4,553
-1928x72, two references, RX 64, RY 32, CAP 16, SPATIAL   8x8     72 %        \-
+256x128, one reference, RX 32, RY 16, CAP 32             16x16   63 %        \-
+256x128, one reference, RX 32, RY 16, CAP 32             8x8     67 %        \-
+3840x64, two references, RX 64, RY 32, CAP 16, SPATIAL   8x8     72 %        4,975
+1928x72, two references, RX 64, RY 32, CAP 16, SPATIAL   8x8     65 %        \-
 and COLOC
-1928x72, as above                                        32x32   73 %        \-
-1928x72, as above                                        64x64   77 %        \-
+1928x72, as above                                        32x32   71 %        \-
+1928x72, as above                                        64x64   76 %        \-
 =======================================================  ======  ==========  ==============
 
 The 3840x64 case is one CTU row of the 8x8 throughput case without memory

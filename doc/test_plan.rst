@@ -217,14 +217,15 @@ co-located predictors and the field write, with reference 0 the current
 noise picture moved by (3, -2) and reference 1 a gradient. The records and
 the output field are checked bit-exact against the model.
 
-The figures measured with three runs in parallel are listed below.
+The figures measured by ``make test-long`` with the five rows run in parallel
+are listed below.
 
 ===================  =====  ====  ==============  =========
 Row                  Block  Bits  Cycles per CTU  Wall time
 ===================  =====  ====  ==============  =========
-long_largest_b8_10   8x8    10    3,968.6         154 s
-long_largest_b16_8   16x16  8     2,194.6         69 s
-long_largest_b16_10  16x16  10    2,271.4         75 s
-long_largest_b32_8   32x32  8     2,184.2         61 s
-long_largest_b64_10  64x64  10    2,311.9         62 s
+long_largest_b8_10   8x8    10    4,266.7         216 s
+long_largest_b16_8   16x16  8     2,257.6         104 s
+long_largest_b16_10  16x16  10    2,332.5         114 s
+long_largest_b32_8   32x32  8     2,201.4         97 s
+long_largest_b64_10  64x64  10    2,321.6         103 s
 ===================  =====  ====  ==============  =========

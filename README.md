@@ -11,46 +11,65 @@ cycle, shared by four search contexts in round-robin order. Results leave as
 ## Block diagram
 
 ```
-              AXI4-Lite                                       AXI4-Stream
-                 |                                                 ^
-          +------v------+      job       +-----------------+       |
-          |  kme_regs   |--------------->|  kme_job_ctrl   |--+    |
-          | (registers, |   queue, abort | (queue, walk,   |  |    |
-          |  submit)    |<---------------|  trailers, irq) |  |    |
-          +------+------+     events     +--------+--------+  |    |
-                 |irq                             | CTUs      |    |
-                 v                                v           |    |
-  AXI4     +-----------+  pairs  +------------+  tiles  +-----+----+------+
-  256-bit  | kme_fetch |-------->| kme_window |-------->|   kme_search    |
- <-------->| (32 reads,|  guard  | x2 (ring,  |         | 4 contexts,     |
-  manager  |  stripes, |<------->|  guard)    |         | kme_reuse x4,   |
-           |  edges)   |         +------------+         | kme_sad_array   |
-           |           |  rows   +-------------+ tiles  |                 |
-           |           |-------->| kme_cur_buf |------->|                 |
-           +-----------+         | (4 slots)   |        +--------+--------+
-                                 +-------------+                 | results
-                                                          +------v------+
-                                                          | kme_results |
-                                                          +-------------+
+             AXI4-Lite
+                 |
+          +------v------+      job       +-----------------+
+          |  kme_regs   |--------------->|  kme_job_ctrl   |
+          | (registers, |  queue, abort  | (queue, walk,   |
+          |  submit)    |<---------------|  abort, error,  |----------------+
+          +------+------+     events     |  irq)           |    trailers    |
+                 |irq                    +--------+--------+                |
+                 v                                | CTUs                    |
+  AXI4     +-----------+  pairs  +------------+   |        +-------------+  |
+  256-bit  | kme_fetch |-------->| kme_window |   +------->| kme_search  |  |
+ <-------->| 32 reads, |  guard  | x2 (ring,  |   tiles    | dispatch by |  |
+  manager  | stripes,  |<------->|  guard)    |----------->| dependency, |  |
+           | edges,    |         +------------+            | 4 contexts, |  |
+           | 8/10-bit, |  rows   +-------------+   tiles   | kme_reuse,  |  |
+           | field     |-------->| kme_cur_buf |---------->| SAD array   |  |
+           | reads and |         | (4 slots)   |           +--+-------+--+  |
+           | writes    |         +-------------+              |       |     |
+           |           |                         queries,     |       |     |
+           |           | co-located  +----------+  finished   |       |     |
+           |           |------------>| kme_pred |<------------+       |     |
+           |           |<------------| vectors, |    finished searches|     |
+           |           | field beats | line buf |             +-------v-----v-+
+           +-----------+             +----------+             |  kme_results  |
+                                                              | banked store, |
+                                                              | records and   |
+                                                              | trailers      |
+                                                              +-------+-------+
+                                                                      |
+                                                                      v
+                                                                 AXI4-Stream
 ```
 
 ## Features
 
 - AXI4-Lite registers with a two-deep job queue, parameters captured at
-  submit, abort, error status and one level interrupt.
+  submit, abort and error scoped to the jobs queued when they are accepted,
+  error status and one level interrupt.
 - AXI4 256-bit manager with up to 32 reads in flight, one ID per read,
-  out-of-order completion, and edge replication on chip.
+  out-of-order completion, edge replication on chip, the 8-bit and 10-bit
+  sample layouts, co-located field reads and field write-back with every
+  response counted before a job is done.
 - Reference rings of 256 columns by 128 rows in fakeram7_64x256 banks, with a
-  column guard that keeps reads on resident words.
-- Four search contexts sharing one pipelined 16x16 SAD array, with 20x20
-  neighborhood reuse registers per context, a visited filter, the iteration
-  cap, the edge flag and the vector cost.
+  column guard that keeps reads on resident words, for one or two references.
+- Four search contexts sharing one pipelined 16x16 SAD array, dispatched by
+  predictor dependency, with 20x20 neighborhood reuse registers per context,
+  the zero, left, above, above-right and co-located predictors, the vector
+  cost against the median predicted vector, a visited filter, the iteration
+  cap, early exit and the edge flag.
+- Blocks of 8x8 (quadrant SADs of the aligned tile), 16x16, 32x32 and 64x64
+  (tiles streamed from the window and the current CTU buffer, 22-bit
+  accumulation).
 - Records in CTU raster, block raster and reference order under stream
-  backpressure, and one trailer per accepted job.
+  backpressure from a banked store on RAM macros, and one trailer per accepted
+  job.
 
-The specification is in doc/interface.rst, the unit design in doc/design.rst
-and the design review in doc/design_review.rst. The register header for
-software is sw/kme_regs.h.
+The specification is in doc/interface.rst, the unit design in doc/design.rst,
+the design review in doc/design_review.rst and the test plan in
+doc/test_plan.rst. The register header for software is sw/kme_regs.h.
 
 ## Building and testing
 
@@ -62,63 +81,68 @@ make check
 
 It runs `make lint` (Verilator -Wall and slang on the shipped file list),
 `make test` (the reference model's self-test, the unit testbenches and the
-top-level tests in the simulator) and `make elab` (the elaboration check of
-synthesis, which refuses latches, loops, and undriven or multiply driven nets).
-`make synth` synthesizes the whole design at the slow corner. The commands of
-the simulation and synthesis tools are kept in tools/, whose README gives
-their versions. ffmpeg makes the test inputs (Debian package ffmpeg).
+top-level tests in the simulator), `make test-verilator` (the top-level
+testbench built by Verilator, with one scenario), `make elab` (the
+elaboration check of synthesis, which refuses latches, loops, and undriven or
+multiply driven nets) and `make mutants` (the mutant table of dv/mutants).
+`make test-long` runs one 4096x2304 job per block size, which takes too long
+for every landing. `make synth` synthesizes the whole design at the slow
+corner and lists the ten worst paths. The commands of the simulation and
+synthesis tools are kept in tools/, whose README gives their versions. ffmpeg
+makes the test inputs (Debian package ffmpeg).
 
 ## Measured results
 
 The figures below were measured in this tree. Each names the make target that
-produced it. The throughput and traffic targets of the requirements are set for
-two references and 10-bit samples at 3840 wide, which are not built yet, so the
-figures for one reference at 8 bits are given for information only.
+produced it. The throughput conditions are those of the requirements: 3840x256,
+two references, RX 64, RY 32, CAP 16, spatial and co-located predictors on,
+read latency uniform from 100 to 300 cycles and the stream always ready,
+averaged over CTU rows 1 and 2. The targets hold at 8 and at 10 bits.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Cycles per CTU, 1280x720, one reference, 8 bits, window 64/32, cap 16, latency 100 to 300 | 2,720 (two references, 10 bits, 3840 wide) | 1,247 to 1,373 | make test (top_hd_*) |
-| Cycles per CTU, 352x288, same settings | | 1,343 to 1,410 | make test (top_cif_*) |
-| AXI read traffic against one fetch per sample per CTU row | 1.15 | 1.033 at 1280 wide, 1.119 at 352 wide | make test (top_hd_*, top_cif_*) |
-| Stripe data rate at 200 cycles of latency, 32 reads in flight, 8 bits | 20 bytes per cycle (10-bit layout) | 5.9 bytes per cycle of stripes, 9.6 of all reads | make test (fetch_rate) |
-| SAD array use, four contexts, no backpressure | | 69 % | make test (search_util) |
-| Setup slack at 333 MHz, slow corner, layout estimate | 0 ps or more | +32 ps | make synth |
-| Setup slack of the netlist before any buffering | | -1,437 ps | make synth |
-| Cells, registers, area | | 543,755 cells, 88,299 registers, 197,671 um2 | make synth |
-| Mutants killed | 30 drawn, at most 2 waived | 28 of 28 run, 2 waived | make mutants |
-| Tests | | 43 unit and 40 top-level tests pass, model self-test 41 checks | make test |
+| Cycles per CTU, 16x16, 8 bits, testsrc2, mandelbrot, noise | 2,720 | 2,153, 2,148, 2,159 | make test (top_throughput_*_8) |
+| Cycles per CTU, 16x16, 10 bits, same generators | 2,720 | 2,212, 2,209, 2,212 | make test (top_throughput_*_10) |
+| Cycles per CTU, 8x8, 8 bits, same generators | 10,880 | 2,782, 2,761, 3,399 | make test (top_throughput_b8_*_8) |
+| Cycles per CTU, 8x8, 10 bits, same generators | 10,880 | 2,811, 2,862, 3,407 | make test (top_throughput_b8_*_10) |
+| AXI read traffic against one fetch per sample per CTU row, 3840x256 | 1.15 | 1.013 at 8 bits, 1.006 at 10 bits | make test (top_throughput_*) |
+| Cycles per CTU, 1280x720, two references, predictors, 8 and 10 bits | | 2,133 to 2,272 | make test (top_pred_hd_*) |
+| Cycles per CTU, 4096x2304, one job per block size | | 2,201 to 4,267 | make test-long |
+| Mean best cost against exhaustive search, mandelbrot pan, mandelbrot zoom | 1.05 | 1.030, 1.015 | make test (top_quality_pan_mandelbrot, top_quality_zoom) |
+| Mean best cost against exhaustive search, testsrc2 pan | 1.05 | 1.148 (missed, see known issues) | make test (top_quality_pan) |
+| Fetch read rate at 3840x256, latency 100 to 300, 32 reads in flight | | 9.8 bytes per cycle at 8 bits, 19.0 at 10 bits | make test (fetch_rate_8bit, fetch_rate_10bit) |
+| Loop from issue to best-cost update | 12 cycles | 11 cycles | make test (search checker) |
+| SAD array use, four contexts, 16x16 and 8x8 | | 63 %, 67 % | make test (search_util, search_b8_util) |
+| Setup slack at 333 MHz, slow corner, layout estimate | 0 ps or more | +101 ps, ten worst paths at 20 cells or fewer | make synth |
+| Setup slack of the netlist before any buffering | | -22 ps | make synth |
+| Cells, registers, area | | 538,958 cells, 88,796 registers, 199,420 um2 | make synth |
+| Mutant table, 50 rows | at most 2 waived | 37 killed, 2 proved equivalent, 2 waived, 9 retired | make mutants |
+| Tests | | 182 unit and 134 top-level tests pass, one top-level test is a listed known issue, model self-test 62 checks | make test |
 
 ## Known issues
 
 The known issues are listed below, each with its reason.
 
-- Not built yet, and rejected by the submit check: 8x8, 32x32 and 64x64
-  blocks, two references in the fetch-to-search path at the top level (the
-  fetch engine and search controller carry both, the submit check refuses
-  TWO_REF), 10-bit samples, the spatial and co-located predictors, the field
-  write-back, and early exit at the top level (built and tested in the search
-  unit).
-- The throughput target (2,720 cycles per CTU) and the traffic target (1.15)
-  are not measured under their stated conditions, because those need two
-  references and 10-bit samples.
-- The fetch engine's stripe rate at 8 bits is 5.9 bytes per cycle against the
-  20 of the fetch specification. A 64-byte burst, which is one 8-bit stripe row,
-  bounds 32 reads at 200 cycles of latency to 10.2 bytes per cycle, and current
-  CTU reads share the IDs. The 20 bytes per cycle apply to the 128-byte bursts
-  of the 10-bit layout, which is not built.
-- Timing is met only by the synthesis estimate of the layout, with 32 ps to
-  spare. Place and route (make pnr) is not built yet, so no routed slack, hold
-  check or equivalence proof exists.
-- The results store is 22.5 kbit of flip-flops, and the four reuse register
-  arrays take about 26,500 um2. Both are candidates for area work.
-- slang reports nine unused-port warnings (the write channels of the field
-  write-back, the captured field parameters, and two search inputs kept for
-  other block sizes). Verilator waives the same cases in rtl/lint/waivers.vlt.
-- Line and branch coverage, formal proofs and make pnr are not in the flow yet.
-- Mutants 8 and 18 survived and are waived because no test can see them: one
-  selects a destination code that never occurs, the other changes word bits
-  that the windows ignore while their valid is low.
-- An abort that is held behind a drain or a pending done trailer flushes every
-  job queued when it acts, including jobs submitted after the abort was
-  written. The interface specification states this.
+- The testsrc2 pan sequence reaches 1.148 of the exhaustive mean best cost
+  against the 1.05 target (top_quality_pan, listed as known). The records
+  match the model, so the miss is the search itself. Blocks of the first
+  block row and around the moving overlay of testsrc2 stop in local minima
+  of the diamond search, and the left and co-located predictors carry the
+  same wrong vectors to their neighbors and to the next frame. Two changes
+  within the required search order were tried in the model: a cap of 32
+  (1.149, so every search already converges) and steeper vector-cost tables
+  (best 1.111). Without spatial predictors the figure is 1.464. The mandelbrot
+  pan and zoom meet the target.
+- Timing is met only by the synthesis estimate of the layout, with 101 ps to
+  spare. The worst paths left are the window aligner's sample select (20
+  cells, fanout 211). Place and route (make pnr) is not built, so no routed
+  slack, hold check or equivalence proof exists.
+- Line and branch coverage, the formal proofs and make pnr are not in the
+  flow yet.
+- The four reuse register arrays take more than half of the gates by the
+  rough count that synthesis prints, and are the first candidate for area
+  work.
+- slang reports four warnings (unused ports kept for the block's interfaces
+  and the results unit's idle, read by its checker). Verilator waives the same
+  cases in rtl/lint/waivers.vlt.
 - The register port takes at most one write and one read every two cycles.
