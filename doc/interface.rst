@@ -97,7 +97,7 @@ The register map is listed below. Addresses are byte offsets.
 Offset  Name             Access  Reset        Contents
 ======  ===============  ======  ===========  =========================================
 0x000   ID               RO      0x4B4D4531   Block identifier
-0x004   VERSION          RO      0x00000100   Register map version
+0x004   VERSION          RO      0x00000100   Bits 15:8 major, 7:0 minor release
 0x008   CTRL             WO      \-           Bit 0 SUBMIT, bit 1 ABORT, write 1 to act
 0x00C   STATUS           RO      0            Bit 0 BUSY, bits 2:1 QUEUE, bit 3 DRAINING
 0x010   IRQ_STATUS       W1C     0            Bit 0 DONE, 1 ERROR, 2 ABORTED,
@@ -137,6 +137,10 @@ Offset  Name             Access  Reset        Contents
 Unused bits read as zero and ignore writes. BLOCK codes 0, 1, 2 and 3 select
 8x8, 16x16, 32x32 and 64x64 blocks. Error sources are 0 reference 0,
 1 reference 1, 2 current picture, 3 field read and 4 field write.
+
+``VERSION`` reads 0x00000100 in this release, which is release 1.0 of the
+block and of this register map. Software that finds a major number other
+than 1 must not assume the map above.
 
 Status and interrupt
 --------------------

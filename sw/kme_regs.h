@@ -48,6 +48,8 @@
 /* Fixed values */
 #define KME_ID_VALUE          0x4B4D4531u
 #define KME_VERSION_VALUE     0x00000100u
+#define KME_VERSION_MAJOR     1u
+#define KME_VERSION_MINOR     0u
 
 /* Reset values */
 #define KME_MODE_RESET        0x00000001u
@@ -62,6 +64,12 @@
  */
 #define KME_FIELD_GET(reg, name) (((reg) & name##_MASK) >> name##_SHIFT)
 #define KME_FIELD_SET(name, value) (((unsigned)(value) << name##_SHIFT) & name##_MASK)
+
+/* VERSION */
+#define KME_VER_MAJOR_SHIFT       8
+#define KME_VER_MAJOR_MASK        0x0000FF00u
+#define KME_VER_MINOR_SHIFT       0
+#define KME_VER_MINOR_MASK        0x000000FFu
 
 /* CTRL */
 #define KME_CTRL_SUBMIT_SHIFT     0
