@@ -77,6 +77,10 @@ typedef struct {
     int flags;
     int pmvx;
     int pmvy;
+    int winner;
+    int round_cost;
+    int coloc_x;
+    int coloc_y;
 } record_t;
 
 typedef struct {
@@ -443,8 +447,9 @@ static int in_window(const search_t *s, int px, int py)
 }
 
 static void search_block(const search_t *s, const int predictors[][2],
-                         int predictor_count, int cap, unsigned early,
-                         point_t *best, int *flags)
+                         const int sources[], int predictor_count, int cap,
+                         unsigned early, point_t *best, int *flags,
+                         int *winner, unsigned *round_cost)
 {
     point_t point;
     int     iterations = 0;
@@ -455,15 +460,19 @@ static void search_block(const search_t *s, const int predictors[][2],
 
     /* predictor round */
     evaluate(s, 0, 0, best);
+    *winner = KME_WIN_ZERO;
     for (k = 0; k < predictor_count; k++) {
         if (!in_window(s, predictors[k][0], predictors[k][1])) {
             *flags |= FLAG_EDGE;
             continue;
         }
         evaluate(s, predictors[k][0], predictors[k][1], &point);
-        if (point.cost < best->cost)
+        if (point.cost < best->cost) {
             *best = point;
+            *winner = sources[k];
+        }
     }
+    *round_cost = best->cost;
     if (early != 0 && best->cost < early) {
         *flags |= FLAG_CAP | FLAG_EARLY;
         return;
@@ -640,11 +649,14 @@ int kme_model_run(int block, int two_ref, int rx, int ry, int cap, int early,
         int       candidate[PRED_N][2];
         int       usable[PRED_N];
         int       predictors[PRED_N][2];
+        int       sources[PRED_N];
         int       predictor_count = 0;
         int       neighbor[3][2] = { {0, 0}, {0, 0}, {0, 0} };
         int       k, j;
         point_t   best;
         int       flags;
+        int       winner;
+        unsigned  round_cost;
         record_t *record = &last_job.records[last_job.count++];
 
         /* left, above, above-right */
@@ -677,6 +689,7 @@ int kme_model_run(int block, int two_ref, int rx, int ry, int cap, int early,
                 continue;
             predictors[predictor_count][0] = candidate[k][0];
             predictors[predictor_count][1] = candidate[k][1];
+            sources[predictor_count] = KME_WIN_LEFT + k;
             predictor_count++;
         }
 
@@ -696,8 +709,9 @@ int kme_model_run(int block, int two_ref, int rx, int ry, int cap, int early,
         s.pmvx = median3(neighbor[0][0], neighbor[1][0], neighbor[2][0]);
         s.pmvy = median3(neighbor[0][1], neighbor[1][1], neighbor[2][1]);
 
-        search_block(&s, (const int (*)[2])predictors, predictor_count, cap,
-                     (unsigned)early, &best, &flags);
+        search_block(&s, (const int (*)[2])predictors, sources,
+                     predictor_count, cap, (unsigned)early, &best, &flags,
+                     &winner, &round_cost);
         grid_put(&grids[ref], size, bx, by, best.x, best.y);
 
         record->ref = ref;
@@ -710,6 +724,10 @@ int kme_model_run(int block, int two_ref, int rx, int ry, int cap, int early,
         record->flags = flags;
         record->pmvx = s.pmvx;
         record->pmvy = s.pmvy;
+        record->winner = winner;
+        record->round_cost = (int)round_cost;
+        record->coloc_x = usable[PRED_COLOC] ? candidate[PRED_COLOC][0] : 0;
+        record->coloc_y = usable[PRED_COLOC] ? candidate[PRED_COLOC][1] : 0;
     }
 
     for (ref = 0; ref < 2; ref++) {
@@ -754,6 +772,25 @@ int kme_model_field_out(int ux, int uy, int ref, int comp)
         return 0;
     return last_job.field[(((size_t)uy * last_job.units_x + ux) * REF_N + ref) *
                           2 + comp];
+}
+
+int kme_model_trace(int index, int *winner, int *round_cost, int *pmvx,
+                    int *pmvy, int *coloc_x, int *coloc_y)
+{
+    const record_t *record;
+
+    if (!last_job.valid || index < 0 || index >= last_job.count) {
+        *winner = *round_cost = *pmvx = *pmvy = *coloc_x = *coloc_y = -1;
+        return -1;
+    }
+    record = &last_job.records[index];
+    *winner = record->winner;
+    *round_cost = record->round_cost;
+    *pmvx = record->pmvx;
+    *pmvy = record->pmvy;
+    *coloc_x = record->coloc_x;
+    *coloc_y = record->coloc_y;
+    return 0;
 }
 
 /* -----------------------------------------------------------------------------
@@ -852,27 +889,81 @@ int kme_model_direct_cost(int ref, int bx, int by, int size, int px, int py,
  * -----------------------------------------------------------------------------
  */
 
-/* Each record starts from the search's own cost, which is a window point, and
- * skips a point once its vector cost or a partial SAD already reaches the
- * best. The minimum is exact. */
+/* Each record starts from the search's own point, and skips a point once its
+ * vector cost or a partial SAD already reaches the best. The minimum is
+ * exact, and on equal cost the search's own point is kept, then the first
+ * in raster order of the window. */
+static unsigned exhaustive_record(const record_t *record, const uint16_t *padded,
+                                  int stride, int pad, int *mvx, int *mvy)
+{
+    search_t s;
+    unsigned best = (unsigned)record->cost;
+    int      px, py;
+
+    s.cur = pictures[KME_PIC_CUR].data;
+    s.ref = padded;
+    s.width = last_job.width;
+    s.height = last_job.height;
+    s.stride = stride;
+    s.pad = pad;
+    s.table = last_job.table;
+    s.bx = record->bx;
+    s.by = record->by;
+    s.cols = s.width - s.bx < last_job.size ? s.width - s.bx : last_job.size;
+    s.rows = s.height - s.by < last_job.size ? s.height - s.by : last_job.size;
+    s.rx = last_job.rx;
+    s.ry = last_job.ry;
+    s.pmvx = record->pmvx;
+    s.pmvy = record->pmvy;
+    *mvx = record->mvx;
+    *mvy = record->mvy;
+
+    for (py = -s.ry; py <= s.ry; py++) {
+        for (px = -s.rx; px <= s.rx; px++) {
+            unsigned motion = vector_cost(s.table, px, py, s.pmvx, s.pmvy);
+            unsigned sad;
+
+            if (motion >= best)
+                continue;
+            sad = search_sad(&s, px, py, best - motion);
+            if (sad + motion < best) {
+                best = sad + motion;
+                *mvx = px;
+                *mvy = py;
+            }
+        }
+    }
+    return best;
+}
+
+static int exhaustive_ready(void)
+{
+    int ref;
+
+    if (!last_job.valid || last_job.count == 0)
+        return 0;
+    for (ref = 0; ref <= last_job.two_ref; ref++) {
+        if (!picture_ready(KME_PIC_CUR) || !picture_ready(KME_PIC_REF0 + ref) ||
+            !same_format(KME_PIC_CUR, KME_PIC_REF0 + ref) ||
+            pictures[KME_PIC_CUR].width != last_job.width ||
+            pictures[KME_PIC_CUR].height != last_job.height)
+            return 0;
+    }
+    return 1;
+}
+
 double kme_model_exhaustive_mean_cost(void)
 {
     uint16_t *padded[2] = { NULL, NULL };
     int       stride = 0;
     int       pad;
     int       ref, index;
+    int       mvx, mvy;
     double    total = 0.0;
     int       failed = 0;
 
-    if (!last_job.valid || last_job.count == 0)
+    if (!exhaustive_ready())
         return -1.0;
-    for (ref = 0; ref <= last_job.two_ref; ref++) {
-        if (!picture_ready(KME_PIC_CUR) || !picture_ready(KME_PIC_REF0 + ref) ||
-            !same_format(KME_PIC_CUR, KME_PIC_REF0 + ref) ||
-            pictures[KME_PIC_CUR].width != last_job.width ||
-            pictures[KME_PIC_CUR].height != last_job.height)
-            return -1.0;
-    }
 
     pad = last_job.rx > last_job.ry ? last_job.rx : last_job.ry;
     for (ref = 0; ref <= last_job.two_ref && !failed; ref++) {
@@ -882,39 +973,9 @@ double kme_model_exhaustive_mean_cost(void)
 
     for (index = 0; index < last_job.count && !failed; index++) {
         const record_t *record = &last_job.records[index];
-        search_t        s;
-        unsigned        best = (unsigned)record->cost;
-        int             px, py;
 
-        s.cur = pictures[KME_PIC_CUR].data;
-        s.ref = padded[record->ref];
-        s.width = last_job.width;
-        s.height = last_job.height;
-        s.stride = stride;
-        s.pad = pad;
-        s.table = last_job.table;
-        s.bx = record->bx;
-        s.by = record->by;
-        s.cols = s.width - s.bx < last_job.size ? s.width - s.bx : last_job.size;
-        s.rows = s.height - s.by < last_job.size ? s.height - s.by : last_job.size;
-        s.rx = last_job.rx;
-        s.ry = last_job.ry;
-        s.pmvx = record->pmvx;
-        s.pmvy = record->pmvy;
-
-        for (py = -s.ry; py <= s.ry; py++) {
-            for (px = -s.rx; px <= s.rx; px++) {
-                unsigned motion = vector_cost(s.table, px, py, s.pmvx, s.pmvy);
-                unsigned sad;
-
-                if (motion >= best)
-                    continue;
-                sad = search_sad(&s, px, py, best - motion);
-                if (sad + motion < best)
-                    best = sad + motion;
-            }
-        }
-        total += best;
+        total += exhaustive_record(record, padded[record->ref], stride, pad,
+                                   &mvx, &mvy);
     }
 
     free(padded[0]);
@@ -922,4 +983,26 @@ double kme_model_exhaustive_mean_cost(void)
     if (failed)
         return -1.0;
     return total / last_job.count;
+}
+
+int kme_model_exhaustive_point(int index, int *mvx, int *mvy, int *cost)
+{
+    const record_t *record;
+    uint16_t       *padded;
+    int             stride = 0;
+    int             pad;
+
+    *mvx = 0;
+    *mvy = 0;
+    *cost = -1;
+    if (!exhaustive_ready() || index < 0 || index >= last_job.count)
+        return -1;
+    record = &last_job.records[index];
+    pad = last_job.rx > last_job.ry ? last_job.rx : last_job.ry;
+    padded = pad_reference(&pictures[KME_PIC_REF0 + record->ref], pad, &stride);
+    if (padded == NULL)
+        return -1;
+    *cost = (int)exhaustive_record(record, padded, stride, pad, mvx, mvy);
+    free(padded);
+    return 0;
 }

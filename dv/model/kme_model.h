@@ -14,6 +14,13 @@ extern "C" {
 #define KME_PIC_REF0 1
 #define KME_PIC_REF1 2
 
+/* Predictor that won the predictor round, as kme_model_trace gives it */
+#define KME_WIN_ZERO   0
+#define KME_WIN_LEFT   1
+#define KME_WIN_ABOVE  2
+#define KME_WIN_ARIGHT 3
+#define KME_WIN_COLOC  4
+
 /* Synthetic picture kinds */
 #define KME_SYN_FLAT     0 /* every sample equals seed */
 #define KME_SYN_NOISE    1 /* uniform random samples from seed */
@@ -56,6 +63,13 @@ int kme_model_run(int block, int two_ref, int rx, int ry, int cap, int early,
  * and 1 for y. Units outside the picture, and a failed run, give 0. */
 int kme_model_field_out(int ux, int uy, int ref, int comp);
 
+/* Search trace of record 'index' of the last run: the predictor that won the
+ * predictor round (KME_WIN_*), the best cost after that round, the predicted
+ * vector, and the co-located vector used, which is (0, 0) when COLOC is
+ * clear. Returns 0, or -1 when there is no such record. */
+int kme_model_trace(int index, int *winner, int *round_cost, int *pmvx,
+                    int *pmvy, int *coloc_x, int *coloc_y);
+
 /* Expected stream beat of record 'index', bits 31:0 in w0 up to 127:96 in w3. */
 void kme_model_record(int index, int *w0, int *w1, int *w2, int *w3);
 
@@ -68,6 +82,11 @@ int kme_model_direct_cost(int ref, int bx, int by, int size, int px, int py,
  * quality comparison. Uses the job parameters, cost table and predicted
  * vectors of the last run, and -1.0 when there is none. */
 double kme_model_exhaustive_mean_cost(void);
+
+/* Best point of an exhaustive search for record 'index' of the last run,
+ * with the record's predicted vector. On equal cost the search's own vector
+ * is kept. Returns 0, or -1 when there is no such record. */
+int kme_model_exhaustive_point(int index, int *mvx, int *mvy, int *cost);
 
 #ifdef __cplusplus
 }

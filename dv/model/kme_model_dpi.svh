@@ -12,6 +12,13 @@ localparam int KME_SYN_FLAT     = 0;
 localparam int KME_SYN_NOISE    = 1;
 localparam int KME_SYN_GRADIENT = 2;
 
+// Predictor round winners
+localparam int KME_WIN_ZERO     = 0;
+localparam int KME_WIN_LEFT     = 1;
+localparam int KME_WIN_ABOVE    = 2;
+localparam int KME_WIN_ARIGHT   = 3;
+localparam int KME_WIN_COLOC    = 4;
+
 // Pictures and cost table
 import "DPI-C" function int  kme_model_load(input int slot, input string path,
                                             input int frame, input int width,
@@ -43,6 +50,11 @@ import "DPI-C" function void kme_model_record(input int index, output int w0,
 import "DPI-C" function int  kme_model_field_out(input int ux, input int uy,
                                                  input int ref_index,
                                                  input int comp);
+import "DPI-C" function int  kme_model_trace(input int index, output int winner,
+                                             output int round_cost,
+                                             output int pmvx, output int pmvy,
+                                             output int coloc_x,
+                                             output int coloc_y);
 
 // Independent checks
 import "DPI-C" function int  kme_model_direct_sad(input int ref_index,
@@ -55,5 +67,9 @@ import "DPI-C" function int  kme_model_direct_cost(input int ref_index,
                                                    input int py, input int pmvx,
                                                    input int pmvy);
 import "DPI-C" function real kme_model_exhaustive_mean_cost();
+import "DPI-C" function int  kme_model_exhaustive_point(input int index,
+                                                        output int mvx,
+                                                        output int mvy,
+                                                        output int cost);
 
 `endif

@@ -1143,6 +1143,7 @@ static void test_random_jobs(void)
     long   records = 0, sad_bad = 0, cost_bad = 0, window_bad = 0;
     long   diamond_bad = 0, early_bad = 0, order_bad = 0, quality_bad = 0;
     long   repeat_bad = 0, cap_bad = 0, converged = 0, field_bad = 0;
+    long   trace_bad = 0, point_bad = 0, points = 0;
     double worst_gap = 0.0;
 
     for (trial = 0; trial < trials; trial++) {
@@ -1164,6 +1165,7 @@ static void test_random_jobs(void)
                                  test_range(-12, 12));
         uint16_t *ref1 = smooth_noise(width, height, ten_bit);
         int      *bx, *by, *ref, *pmvx, *pmvy;
+        int      *field_set;
         beat_t   *beats;
         int       count, expected, i, k;
         double    mean = 0.0, exhaustive;
@@ -1174,10 +1176,16 @@ static void test_random_jobs(void)
             early = size * size * test_range(1, 20) * (ten_bit ? 4 : 1);
         set_table(test_range(0, 3));
         kme_model_clear_field();
+        field_set = malloc(sizeof(int) * 4 * (size_t)(units_x * units_y));
         for (i = 0; i < units_x * units_y; i++)
-            for (k = 0; k < 2; k++)
-                kme_model_set_field(i % units_x, i / units_x, k,
-                                    test_range(-16, 16), test_range(-16, 16));
+            for (k = 0; k < 2; k++) {
+                int *entry = &field_set[4 * i + 2 * k];
+
+                entry[0] = test_range(-16, 16);
+                entry[1] = test_range(-16, 16);
+                kme_model_set_field(i % units_x, i / units_x, k, entry[0],
+                                    entry[1]);
+            }
         put_picture(KME_PIC_CUR, cur, width, height, ten_bit);
         put_picture(KME_PIC_REF0, ref0, width, height, ten_bit);
         put_picture(KME_PIC_REF1, ref1, width, height, ten_bit);
@@ -1230,6 +1238,37 @@ static void test_random_jobs(void)
                 }
             }
         }
+
+        /* trace and exhaustive point of each record */
+        for (i = 0; i < count; i++) {
+            const beat_t *b = &beats[i];
+            const int    *entry = &field_set[4 * ((b->by >> 4) * units_x +
+                                                  (b->bx >> 4)) + 2 * b->ref];
+            int winner, round_cost, tpmvx, tpmvy, coloc_x, coloc_y;
+            int mvx, mvy, best;
+
+            trace_bad += kme_model_trace(i, &winner, &round_cost, &tpmvx,
+                                         &tpmvy, &coloc_x, &coloc_y) != 0 ||
+                         winner < KME_WIN_ZERO || winner > KME_WIN_COLOC ||
+                         (!spatial && winner >= KME_WIN_LEFT &&
+                          winner <= KME_WIN_ARIGHT) ||
+                         (!coloc && winner == KME_WIN_COLOC) ||
+                         round_cost < b->cost || tpmvx != pmvx[i] ||
+                         tpmvy != pmvy[i] ||
+                         coloc_x != (coloc ? entry[0] : 0) ||
+                         coloc_y != (coloc ? entry[1] : 0);
+            if (i % 16 != 0)
+                continue;
+            points++;
+            point_bad += kme_model_exhaustive_point(i, &mvx, &mvy, &best) != 0 ||
+                         abs(mvx) > rx || abs(mvy) > ry || best > b->cost ||
+                         best != kme_model_direct_cost(b->ref, b->bx, b->by,
+                                                       size, mvx, mvy, pmvx[i],
+                                                       pmvy[i]) ||
+                         (best == b->cost && (mvx != b->mvx || mvy != b->mvy));
+        }
+        trace_bad += kme_model_trace(count, &i, &i, &i, &i, &i, &i) != -1;
+        free(field_set);
 
         /* output field from the record of the block holding sample (16u, 16v) */
         {
@@ -1326,6 +1365,10 @@ static void test_random_jobs(void)
           "%ld bad", field_bad);
     check("random jobs: uncapped results hold at CAP 32", cap_bad == 0,
           "%ld bad", cap_bad);
+    check("random jobs: trace of winner, pmv and co-located", trace_bad == 0,
+          "%ld bad", trace_bad);
+    check("random jobs: exhaustive point at or below the search",
+          point_bad == 0, "%ld points, %ld bad", points, point_bad);
 }
 
 static void test_speed(void)
