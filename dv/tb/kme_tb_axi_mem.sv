@@ -154,6 +154,7 @@ interface kme_tb_axi_mem (
       if (store.field_reads.exists(address >> 5))
         fail($sformatf("AR addr %h: field beat read twice in one job", araddr));
       store.field_reads[address>>5] = 1;
+      store.field_read_data[address>>5] = store.beat(address);
     end
 
     busy[arid]       = 1;

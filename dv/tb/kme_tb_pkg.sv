@@ -138,9 +138,17 @@ package kme_tb_pkg;
     int              blocks_x[$];
     int              blocks_y[$];
     int              blocks_ref[$];
+    int              record_of[int];
+    int              model_coloc[$];
     int              allowed     = ALLOW_DONE;
     bit              keep_stats  = 0;
     real             exhaustive_mean = -1.0;
+
+    // Model trace of each record, kept with keep_stats: the predictor that
+    // won the predictor round, and the exhaustive best point and cost
+    int              winners[$];
+    int              exhaustive_mv[$];
+    int              exhaustive_costs[$];
 
     // Progress and results
     int              received;
@@ -152,6 +160,7 @@ package kme_tb_pkg;
     int              zero_vectors;
     longint          cost_sum;
     int              seen_mv[int];
+    bit              coloc_checked[int];
     longint          row_end[64];
     longint          submit_cycle;
     longint          start_cycle;
@@ -175,6 +184,10 @@ package kme_tb_pkg;
 
     function int refs();
       return two_ref ? 2 : 1;
+    endfunction
+
+    function int search_key(int ref_index, int bx, int by);
+      return ref_index << 24 | by << 12 | bx;
     endfunction
 
     function int block_code();
@@ -292,6 +305,24 @@ package kme_tb_pkg;
     end
     if (job.keep_stats) job.exhaustive_mean = kme_model_exhaustive_mean_cost();
 
+    job.model_coloc.delete();
+    job.winners.delete();
+    job.exhaustive_mv.delete();
+    job.exhaustive_costs.delete();
+    for (int i = 0; i < count; i++) begin
+      int winner, round_cost, pmvx, pmvy, coloc_x, coloc_y, mvx, mvy, cost;
+      if (kme_model_trace(i, winner, round_cost, pmvx, pmvy, coloc_x, coloc_y) != 0)
+        fail($sformatf("%s: no model trace for record %0d", job.name, i));
+      job.model_coloc.push_back(coloc_x << 16 | (coloc_y & 'hFFFF));
+      if (job.keep_stats) begin
+        if (kme_model_exhaustive_point(i, mvx, mvy, cost) != 0)
+          fail($sformatf("%s: no exhaustive point for record %0d", job.name, i));
+        job.winners.push_back(winner);
+        job.exhaustive_mv.push_back(mvx << 16 | (mvy & 'hFFFF));
+        job.exhaustive_costs.push_back(cost);
+      end
+    end
+
     job.field_out.delete();
     if (job.field_wr)
       for (int v = 0; v < job.units_y(); v++)
@@ -305,6 +336,7 @@ package kme_tb_pkg;
     job.blocks_x.delete();
     job.blocks_y.delete();
     job.blocks_ref.delete();
+    job.record_of.delete();
     for (int cy = 0; cy < ceil_div(job.height, 64); cy++)
       for (int cx = 0; cx < ceil_div(job.width, 64); cx++)
         for (int bi = 0; bi < 64 / size; bi++)
@@ -313,6 +345,7 @@ package kme_tb_pkg;
               int bx = 64 * cx + size * bj;
               int by = 64 * cy + size * bi;
               if (bx < job.width && by < job.height) begin
+                job.record_of[job.search_key(r, bx, by)] = job.blocks_x.size();
                 job.blocks_x.push_back(bx);
                 job.blocks_y.push_back(by);
                 job.blocks_ref.push_back(r);
@@ -365,9 +398,11 @@ package kme_tb_pkg;
     longint          quiet_cycle    = -1;
     int              writes_open    = 0;
 
-    // Field beats touched by the running job
+    // Field beats touched by the running job, and each read beat as the
+    // memory held it when its read was accepted
     bit              field_reads[longint unsigned];
     bit              field_writes[longint unsigned];
+    bit [255:0]      field_read_data[longint unsigned];
 
     function new();
       string text;
@@ -516,6 +551,7 @@ package kme_tb_pkg;
       active = job;
       field_reads.delete();
       field_writes.delete();
+      field_read_data.delete();
       if (job == null || !job.field_wr) return;
       job.field_before.delete();
       for (int v = 0; v < job.units_y(); v++)
@@ -551,6 +587,7 @@ package kme_tb_pkg;
       job.status       = -1;
       job.cost_sum     = 0;
       job.seen_mv.delete();
+      job.coloc_checked.delete();
       foreach (job.row_end[i]) job.row_end[i] = -1;
       if (pending.size() == 0) begin
         job.start_cycle = cycle;
@@ -611,6 +648,12 @@ package kme_tb_pkg;
           job.units_y() * job.field_beats())
         fail($sformatf("%s: %0d co-located beats read, the field has %0d", job.name,
                        memory.field_reads.size(), job.units_y() * job.field_beats()));
+      if (job.status == ST_DONE && job.coloc && job.coloc_checked.size() != job.records.size())
+        fail($sformatf("%s: co-located answers of %0d searches checked, the job has %0d",
+                       job.name, job.coloc_checked.size(), job.records.size()));
+      if (job.coloc)
+        note($sformatf("%s: co-located answers of %0d searches match the field in memory",
+                       job.name, job.coloc_checked.size()));
       job.end_cycle        = cycle;
       job.read_bytes       = memory.read_bytes - job.bytes_start;
       job.max_in_flight    = memory.max_in_flight;
@@ -634,6 +677,54 @@ package kme_tb_pkg;
       memory.read_limit = pending.size() != 0 ? pending[0].limit : 32;
       report(job);
       return 1;
+    endfunction
+
+    // A predictor answer of the design for one search of the running job.
+    // The co-located vector must equal the entry of unit (bx >> 4, by >> 4)
+    // at FRD_BASE + v * FIELD_PITCH + 8u, as memory held it when the design
+    // read that beat, and also the model's value for the same search.
+    function void check_coloc(int bx, int by, int ref_index, bit [`KME_PRED_N-1:0] avail,
+                              bit [`KME_FV_W-1:0] coloc_x, bit [`KME_FV_W-1:0] coloc_y);
+      kme_tb_job       job = running();
+      longint unsigned address;
+      bit [63:0]       entry;
+      bit [15:0]       field_x;
+      bit [15:0]       field_y;
+      int              key;
+      int              index;
+      string           where;
+
+      if (job == null)
+        fail($sformatf("predictor query for block (%0d,%0d) with no job running", bx, by));
+      where = $sformatf("%s: block (%0d,%0d) reference %0d", job.name, bx, by, ref_index);
+      key = job.search_key(ref_index, bx, by);
+      if (!job.record_of.exists(key))
+        fail($sformatf("%s: predictor query for a search the job does not have", where));
+      index = job.record_of[key];
+      if (avail[`KME_PRED_COLOC] !== job.coloc)
+        fail($sformatf("%s: co-located predictor available %b with COLOC %0d", where,
+                       avail[`KME_PRED_COLOC], job.coloc));
+      if (!job.coloc) return;
+
+      address = job.frd_base + longint'(by >> 4) * job.field_pitch +
+                ENTRY_BYTES * longint'(bx >> 4);
+      if (!memory.field_read_data.exists(address >> 5))
+        fail($sformatf("%s: co-located answer before the field beat at %h was read", where,
+                       address));
+      entry   = memory.field_read_data[address >> 5][64*((address >> 3) & 3)+:64];
+      field_x = entry[32*ref_index+:16];
+      field_y = entry[32*ref_index+16+:16];
+      if (coloc_x !== field_x || coloc_y !== field_y)
+        fail($sformatf("%s: co-located vector (%0d,%0d), field entry at %h holds (%0d,%0d)",
+                       where, $signed(coloc_x), $signed(coloc_y), address, $signed(field_x),
+                       $signed(field_y)));
+      if (int'($signed(field_x)) != job.model_coloc[index] >>> 16 ||
+          int'($signed(field_y)) != int'($signed(16'(job.model_coloc[index]))))
+        fail($sformatf("%s: field entry at %h holds (%0d,%0d), the model used (%0d,%0d)", where,
+                       address, $signed(field_x), $signed(field_y),
+                       job.model_coloc[index] >>> 16,
+                       int'($signed(16'(job.model_coloc[index])))));
+      job.coloc_checked[key] = 1;
     endfunction
 
     // Predicted vector from the records already received, so that the cost

@@ -81,6 +81,53 @@ module tb_top;
   end
 
   // ---------------------------------------------------------------------------
+  // Predictor answers
+  // ---------------------------------------------------------------------------
+  // Probes the predictor unit inside the design. Each query transfer is
+  // answered exactly KME_PRED_LAT cycles later, and the scoreboard checks the
+  // co-located vector of the answer against the field in memory.
+  longint     probe_cycle  = 0;
+  bit         probe_armed  = 0;
+  longint     query_cycle[$];
+  int         query_x[$];
+  int         query_y[$];
+  int         query_ref[$];
+
+  always @(posedge clk) begin
+    probe_cycle++;
+    if (!rst_n) begin
+      probe_armed = 1;
+      query_cycle.delete();
+      query_x.delete();
+      query_y.delete();
+      query_ref.delete();
+    end else if (probe_armed) begin
+      if (dut.u_pred.a_valid === 1) begin
+        if (query_cycle.size() == 0)
+          fail("predictor answer with no query");
+        if (probe_cycle - query_cycle[0] != `KME_PRED_LAT)
+          fail($sformatf("predictor answer %0d cycles after the query of block (%0d,%0d)",
+                         probe_cycle - query_cycle[0], query_x[0], query_y[0]));
+        tests.sb.check_coloc(query_x[0], query_y[0], query_ref[0], dut.u_pred.a_avail,
+                             dut.u_pred.a_coloc_x, dut.u_pred.a_coloc_y);
+        void'(query_cycle.pop_front());
+        void'(query_x.pop_front());
+        void'(query_y.pop_front());
+        void'(query_ref.pop_front());
+      end
+      if (query_cycle.size() != 0 && probe_cycle - query_cycle[0] > `KME_PRED_LAT)
+        fail($sformatf("no predictor answer %0d cycles after the query of block (%0d,%0d)",
+                       `KME_PRED_LAT, query_x[0], query_y[0]));
+      if (dut.u_pred.q_valid === 1 && dut.u_pred.q_ready === 1) begin
+        query_cycle.push_back(probe_cycle);
+        query_x.push_back(int'(dut.u_pred.q_block_x));
+        query_y.push_back(int'(dut.u_pred.q_block_y));
+        query_ref.push_back(int'(dut.u_pred.q_ref));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Design
   // ---------------------------------------------------------------------------
   kme_top dut (
