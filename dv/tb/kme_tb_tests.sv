@@ -2190,14 +2190,18 @@ package kme_tb_tests_pkg;
     // -------------------------------------------------------------------------
     // Each frame is searched against the one before, and the co-located
     // field is the previous job's output. The figure is the engine's total
-    // best cost over the exhaustive search's.
+    // best cost over the exhaustive search's. With +coloc_off or +spatial_off
+    // frames 2 on run without that predictor, and every frame still writes
+    // its field.
     task test_quality();
-      string     clip     = "pan";
-      int        frames   = 6;
+      string     clip        = "pan";
+      int        frames      = 6;
+      bit        coloc_off   = $test$plusargs("coloc_off");
+      bit        spatial_off = $test$plusargs("spatial_off");
       kme_tb_job jobs[$];
-      kme_tb_job previous = null;
-      real       engine   = 0.0;
-      real       best     = 0.0;
+      kme_tb_job previous    = null;
+      real       engine      = 0.0;
+      real       best        = 0.0;
       real       figure;
 
       void'($value$plusargs("seq=%s", clip));
@@ -2207,6 +2211,8 @@ package kme_tb_tests_pkg;
         job.two_ref = 0;
         use_features(job, 0, 1, previous != null, 1);
         if (previous != null) chain_field(job, previous);
+        if (previous != null && coloc_off) job.coloc = 0;
+        if (previous != null && spatial_off) job.spatial = 0;
         job.rx  = 32;
         job.ry  = 16;
         job.cap = 16;
@@ -2219,18 +2225,57 @@ package kme_tb_tests_pkg;
         previous = job;
       end
       run_queued(jobs, {"quality on ", clip});
+
       foreach (jobs[i]) begin
+        real mean = real'(jobs[i].cost_sum) / real'(jobs[i].count);
         engine += real'(jobs[i].cost_sum);
         best   += jobs[i].exhaustive_mean * real'(jobs[i].count);
-        note($sformatf("%s: mean best cost %.1f, exhaustive %.1f", jobs[i].name,
-                       real'(jobs[i].cost_sum) / real'(jobs[i].count), jobs[i].exhaustive_mean));
+        note($sformatf("%s: mean best cost %.1f, exhaustive %.1f, %.3f, spatial %0d co-located %0d",
+                       jobs[i].name, mean, jobs[i].exhaustive_mean,
+                       mean / jobs[i].exhaustive_mean, jobs[i].spatial, jobs[i].coloc));
       end
+      show_worst(jobs, 20);
       figure = engine / best;
-      $display("[tb] quality %s: mean best cost %.3f of exhaustive search (target 1.05)",
-               clip, figure);
+      $display("[tb] quality %s%s%s: mean best cost %.3f of exhaustive search (target 1.05)",
+               clip, coloc_off ? ", co-located off" : "", spatial_off ? ", spatial off" : "",
+               figure);
       if (figure > 1.05)
         fail($sformatf("quality %s: %.3f of exhaustive search, above 1.05", clip, figure));
     endtask
+
+    // The searches whose cost exceeds the exhaustive best the most, with the
+    // predictor that won the predictor round
+    function void show_worst(kme_tb_job jobs[$], int count);
+      string names[5] = '{"zero", "left", "above", "aright", "coloc"};
+      longint excess[$];
+      int     job_index[$];
+      int     record_index[$];
+      int     order[$];
+
+      foreach (jobs[i])
+        foreach (jobs[i].records[k]) begin
+          excess.push_back(longint'(jobs[i].records[k][`KME_B_COST]) -
+                           jobs[i].exhaustive_costs[k]);
+          job_index.push_back(i);
+          record_index.push_back(k);
+          order.push_back(order.size());
+        end
+      order.sort() with (-excess[item]);
+
+      note("frame  block      winner  vector     cost   exhaustive  cost   excess");
+      for (int n = 0; n < count && n < order.size(); n++) begin
+        kme_tb_job  job   = jobs[job_index[order[n]]];
+        int         k     = record_index[order[n]];
+        bit [127:0] beat  = job.records[k];
+        int         other = job.exhaustive_mv[k];
+        note($sformatf("%-6s (%3d,%3d)  %-6s  (%3d,%3d)  %5d  (%3d,%3d)   %5d  %5d",
+                       job.name.substr(job.name.len() - 1, job.name.len() - 1),
+                       job.blocks_x[k], job.blocks_y[k], names[job.winners[k]],
+                       int'($signed(beat[`KME_B_MV_X])), int'($signed(beat[`KME_B_MV_Y])),
+                       int'(beat[`KME_B_COST]), other >>> 16, int'($signed(16'(other))),
+                       job.exhaustive_costs[k], excess[order[n]]));
+      end
+    endfunction
 
     // -------------------------------------------------------------------------
     // Random parameter sets at small sizes, every block size
