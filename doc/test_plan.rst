@@ -21,7 +21,11 @@ each reported SAD equals a direct computation at the reported vector, that each
 vector lies inside the window, that no small-diamond neighbor inside the window
 costs less unless the cap flag is set, that there is exactly one record per
 searched block and reference in record order, and that every accepted job ends
-with exactly one trailer. The memory model returns bursts out of order with
+with exactly one trailer. In every job with COLOC set, the testbench probes the
+predictor unit and compares the co-located vector of each search with the
+entry of unit (bx >> 4, by >> 4) read back from memory at the field address of
+the interface, as the memory held it when the design read the beat, and with
+the value the model used. The memory model returns bursts out of order with
 interleaved beats and random latency, injects SLVERR on request, and fails the
 test on any read outside the legal area of a picture.
 
@@ -148,10 +152,15 @@ throughput                 3840x256, two references, RX 64, RY 32, CAP 16,
                            over CTU rows 1 and 2 and read bytes against the
                            ideal
 quality                    Five frames each of a testsrc2 pan and a mandelbrot
-                           pan (352x288 crops of a 480x400 source moving 4 and 3
-                           samples a frame) and a mandelbrot zoom, RX 32, RY 16,
-                           CAP 16, spatial and co-located on, comparing the
-                           mean best cost with the exhaustive search
+                           pan (352x288 crops of a 480x400 source) and a
+                           mandelbrot zoom, RX 32, RY 16, CAP 16, spatial on
+                           and co-located on from frame 2, comparing the mean
+                           best cost with the exhaustive search, and listing
+                           the twenty searches that miss it the most
+quality coloc_off,         The testsrc2 pan with the co-located or the spatial
+quality spatial_off        predictors off from frame 2, on the seed and cost
+                           tables of the pan row, so each frame compares
+                           with it
 sweep                      Random parameter sets on fixed seeds at widths 64
                            to 400 and heights 64 to 300, every block size,
                            window, cap, read limit, bit depth, reference
@@ -166,6 +175,14 @@ largest                    One 4096x2304 job on synthetic pictures, run by
 The ideal read traffic counts, for each reference and CTU row, the band rows
 64r - RY to 64r + 63 + RY clamped to the picture once, plus the current picture
 and each co-located beat once, in whole 32-byte beats.
+
+The crop of the mandelbrot pan moves 4 samples right and 3 rows down a frame,
+so its true vector is (4, 3) in every frame. The testsrc2 source is 4:2:0,
+and the crop rounds its row offset down to an even number, so the testsrc2 pan
+alternates between (4, 2) and (4, 4) and the co-located vector is 2 rows off
+in every frame. About a fifth of the testsrc2 blocks also hold the source's
+own animation (the frame counter, a moving gradient band, small moving squares
+and noise tiles), which does not move with the pan.
 
 Block Sizes
 ===========
