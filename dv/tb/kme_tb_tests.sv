@@ -2244,7 +2244,7 @@ package kme_tb_tests_pkg;
     endtask
 
     // The searches whose cost exceeds the exhaustive best the most, with the
-    // predictor that won the predictor round
+    // predictor that won the predictor round. Job i is frame i + 1.
     function void show_worst(kme_tb_job jobs[$], int count);
       string names[5] = '{"zero", "left", "above", "aright", "coloc"};
       longint excess[$];
@@ -2262,15 +2262,18 @@ package kme_tb_tests_pkg;
         end
       order.sort() with (-excess[item]);
 
-      note("frame  block      winner  vector     cost   exhaustive  cost   excess");
+      note("frame  block      co-located  winner  vector     cost   exhaustive  cost   excess");
       for (int n = 0; n < count && n < order.size(); n++) begin
         kme_tb_job  job   = jobs[job_index[order[n]]];
         int         k     = record_index[order[n]];
         bit [127:0] beat  = job.records[k];
         int         other = job.exhaustive_mv[k];
-        note($sformatf("%-6s (%3d,%3d)  %-6s  (%3d,%3d)  %5d  (%3d,%3d)   %5d  %5d",
-                       job.name.substr(job.name.len() - 1, job.name.len() - 1),
-                       job.blocks_x[k], job.blocks_y[k], names[job.winners[k]],
+        int         coloc = job.model_coloc[k];
+        note($sformatf("%-6d (%3d,%3d)  %-10s  %-6s  (%3d,%3d)  %5d  (%3d,%3d)   %5d  %5d",
+                       job_index[order[n]] + 1, job.blocks_x[k], job.blocks_y[k],
+                       job.coloc ? $sformatf("(%0d,%0d)", coloc >>> 16,
+                                             int'($signed(16'(coloc)))) : "off",
+                       names[job.winners[k]],
                        int'($signed(beat[`KME_B_MV_X])), int'($signed(beat[`KME_B_MV_Y])),
                        int'(beat[`KME_B_COST]), other >>> 16, int'($signed(16'(other))),
                        job.exhaustive_costs[k], excess[order[n]]));
