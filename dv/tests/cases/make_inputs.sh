@@ -47,7 +47,8 @@ for name in testsrc2 mandelbrot noise; do
 done
 
 # Quality sequences: a crop window moving 4 and 3 samples a frame over two
-# sources, and a zoom
+# sources, and a zoom. The crop of the 4:2:0 testsrc2 source rounds its row
+# offset down to even, so that pan moves (4, 2) and (4, 4) in turn.
 make_clip pan  352x288 6 gray 8
 make_clip pan_mandelbrot 352x288 6 gray 8
 make_clip zoom 352x288 6 gray 8
