@@ -11,12 +11,12 @@ RTL_LIST   := rtl/kme.f
 UNIT_LIST  := $(sort $(wildcard dv/tests/unit_*.list))
 TOP_LIST   := dv/tests/top.list
 
-.PHONY: all check lint test test-unit test-top test-long test-verilator inputs model-test elab synth mutants clean
+.PHONY: all check lint test test-unit test-top test-long test-verilator inputs model-test elab formal synth mutants clean
 
 all: check
 
 # The command that continuous integration runs
-check: lint test test-verilator elab mutants
+check: lint test test-verilator elab formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on the shipped file list
@@ -60,6 +60,12 @@ model-test:
 
 inputs:
 	bash dv/tests/cases/make_inputs.sh build/inputs
+
+# -----------------------------------------------------------------------------
+# Formal proofs: every folder in dv/formal, then its planted fault on a copy
+# -----------------------------------------------------------------------------
+formal:
+	python3 dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(JOBS)
 
 # -----------------------------------------------------------------------------
 # Elaboration and synthesis
