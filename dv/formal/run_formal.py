@@ -106,8 +106,8 @@ def run_sby(folder, sby_file, task, workdir, timeout):
     return status, time.time() - start
 
 
-def induction_length(workdir):
-    """Depth at which induction closed, from the sby log."""
+def induction_start(workdir):
+    """Last step that the induction had to assume, from the sby log."""
     log = os.path.join(workdir, "logfile.txt")
     if not os.path.exists(log):
         return None
@@ -133,21 +133,22 @@ def failed_properties(workdir):
     return names
 
 
-def describe(status, mode, options):
-    if mode == "prove":
+def describe(status, options, workdir):
+    mode, engine, depth = options["mode"], options["engine"], options["depth"]
+    if mode in ("prove", "bmc"):
         word = {"PASS": "proved", "FAIL": "failed"}.get(status, "undecided")
-        if status == "PASS":
-            engine = options["engine"]
-            if engine.startswith("smtbmc"):
-                return word, f"{engine}, k-induction length {options['depth']}"
-            return word, f"{engine}, unbounded"
-        return word, f"{options['engine']}, sby status {status}"
-    if mode == "bmc":
-        word = {"PASS": "proved", "FAIL": "failed"}.get(status, "undecided")
-        return word, f"{options['engine']}, bounded to depth {options['depth']}"
+        if status != "PASS":
+            return word, f"{engine}, sby status {status}"
+        if mode == "bmc":
+            return word, f"{engine}, bounded to depth {depth}"
+        if engine.startswith("smtbmc"):
+            start = induction_start(workdir)
+            length = int(depth) - int(start) if start else "unknown"
+            return word, f"{engine}, depth {depth}, induction length {length}"
+        return word, f"{engine}, unbounded"
     if mode == "cover":
         word = {"PASS": "reached", "FAIL": "unreached"}.get(status, "undecided")
-        return word, f"{options['engine']}, depth {options['depth']}"
+        return word, f"{engine}, depth {depth}"
     return "undecided", f"unknown mode '{mode}'"
 
 
@@ -248,11 +249,7 @@ def main():
                 print(f"fault  {label:32s} missing  ({folder})")
                 failures += 1
             elif kind == "proof":
-                word, detail = describe(status, options["mode"], options)
-                if word == "proved" and options["engine"].startswith("smtbmc") and options["mode"] == "prove":
-                    closed = induction_length(workdir)
-                    if closed:
-                        detail = f"{options['engine']}, k-induction depth {options['depth']}, closed at step {closed}"
+                word, detail = describe(status, options, workdir)
                 print(f"proof  {label:32s} {word:9s} ({detail}, {seconds:.0f} s)")
                 if word not in ("proved", "reached"):
                     failures += 1

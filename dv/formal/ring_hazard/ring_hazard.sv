@@ -291,7 +291,7 @@ module fv_ring_hazard (
       armed_reg && !wr_ready);
 
   // ---------------------------------------------------------------------------
-  // Inductive strengthening
+  // Induction invariants
   // ---------------------------------------------------------------------------
   localparam FIFO_DEPTH = 8;
   localparam LAND_DEPTH = 4;
@@ -328,12 +328,10 @@ module fv_ring_hazard (
   endgenerate
 
   // Every entry lies in [mid, hi) beyond the stripes landed ahead of it
-  reg  [2:0] lands_before[0:FIFO_DEPTH-1];
-  reg        cover_low   [0:FIFO_DEPTH-1];
-  reg        cover_high  [0:FIFO_DEPTH-1];
+  reg  [           2:0] lands_before[0:FIFO_DEPTH-1];
   wire [FIFO_DEPTH-1:0] entry_hit;
-  integer    e;
-  integer    j;
+  integer               e;
+  integer               j;
 
   always @(*) begin
     for (e = 0; e < FIFO_DEPTH; e = e + 1) begin
