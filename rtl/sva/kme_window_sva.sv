@@ -15,10 +15,12 @@ module kme_window_sva (
     input logic [                1:0] wr_en,
     input logic [ `KME_PAIR_BITS-1:0] wr_data,
     input logic                       gd_restart,
+    input logic [    `KME_WORD_W-1:0] gd_restart_word,
     input logic                       gd_claim,
     input logic                       gd_land,
     input logic                       gd_release,
     input logic [    `KME_WORD_W-1:0] gd_release_word,
+    input logic [ `KME_CTU_IDX_W-1:0] gd_band,
     input logic [    `KME_WORD_W-1:0] gd_lo,
     input logic [    `KME_WORD_W-1:0] gd_mid,
     input logic [    `KME_WORD_W-1:0] gd_hi,
@@ -34,6 +36,8 @@ module kme_window_sva (
     input logic                       pop,
     input logic                       read_go,
     input logic                       bank_read_reg,
+    input logic [                7:0] bank_x_reg,
+    input logic [                1:0] bank_use_reg,
     input logic                       write_go,
     input logic [                3:0] fifo_level_reg,
     input logic [    `KME_WORD_W-1:0] head_word,
@@ -110,6 +114,67 @@ module kme_window_sva (
       gd_restart |-> !gd_claim && !gd_land && land_pending == 0)
     else $error("restart with a claim or land pending");
 
+  // Every claimed stripe has landed, so no write entry of the old band waits
+  a_restart_landed: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      gd_restart |-> gd_mid == gd_hi && fifo_level_reg == 4'd0)
+    else $error("restart with claimed stripes not landed: mid %0d hi %0d", gd_mid, gd_hi);
+
+  // ---------------------------------------------------------------------------
+  // Lands: a claimed stripe, every word of it accepted
+  // ---------------------------------------------------------------------------
+  // landed_end is the end of the stripes landed since the restart, held back
+  // or not. accepted marks the ring columns written since their stripe's claim.
+  word_t       landed_end;
+  logic [15:0] accepted;
+  logic [15:0] push_columns;
+  logic [15:0] stripe_columns;
+  logic [15:0] accepted_now;
+
+  always_comb begin
+    push_columns = '0;
+    if (push === 1'b1) begin
+      if (wr_en[0]) push_columns[wr_word[3:0]] = 1'b1;
+      if (wr_en[1]) push_columns[write_next[3:0]] = 1'b1;
+    end
+    stripe_columns = '0;
+    for (int w = 0; w < `KME_STRIPE_WORDS; w++) begin
+      stripe_columns[4'(landed_end[3:0] + w)] = 1'b1;
+    end
+    accepted_now = accepted | push_columns;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      landed_end <= '0;
+      accepted   <= '0;
+    end else if (gd_restart) begin
+      landed_end <= gd_restart_word;
+      accepted   <= '0;
+    end else if (gd_land) begin
+      landed_end <= landed_end + `KME_STRIPE_WORDS;
+      accepted   <= accepted_now & ~stripe_columns;
+    end else begin
+      accepted <= accepted_now;
+    end
+  end
+
+  a_land_claimed: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      gd_land && !gd_restart |-> span(landed_end, gd_hi) >= `KME_STRIPE_WORDS
+          && span(landed_end, gd_hi) <= RING_WORDS)
+    else $error("land of stripe at word %0d beyond hi %0d", landed_end, gd_hi);
+
+  a_land_filled: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      gd_land && !gd_restart |-> (accepted_now & stripe_columns) == stripe_columns)
+    else $error("land of stripe at word %0d with words not written, columns %h", landed_end, accepted_now);
+
+  a_accept_open_low: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      push && wr_en[0] && !gd_restart |-> word_in(wr_word, landed_end, gd_hi))
+    else $error("write of word %0d outside the stripes not landed [%0d, %0d)", wr_word, landed_end, gd_hi);
+
+  a_accept_open_high: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      push && wr_en[1] && !gd_restart |-> word_in(write_next, landed_end, gd_hi))
+    else $error("write of word %0d outside the stripes not landed [%0d, %0d)", write_next, landed_end, gd_hi);
+
   a_land_room: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       land_pending <= 3'd4)
     else $error("more than four lands pending");
@@ -131,6 +196,63 @@ module kme_window_sva (
       hazard_fires++;
       if (!expect_hazard) $error("read of word %0d outside [%0d, %0d)", read_next, gd_lo, gd_mid);
       else $display("expected hazard: read of word %0d outside [%0d, %0d)", read_next, gd_lo, gd_mid);
+    end
+
+  // ---------------------------------------------------------------------------
+  // Hazard rule at the banks: a read finds the word it was granted for
+  // ---------------------------------------------------------------------------
+  // Each ring column keeps the word and band of its last RAM write. The banks
+  // keep their contents through reset and job_clear, and so do these.
+  typedef logic [`KME_CTU_IDX_W-1:0] band_t;
+
+  word_t column_word   [16];
+  band_t column_band   [16];
+  bit    column_written[16];
+  word_t bank_word;
+  band_t bank_band;
+  word_t bank_next;
+
+  initial begin
+    foreach (column_written[c]) column_written[c] = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (write_go === 1'b1) begin
+      if (head_en[0]) begin
+        column_word[head_word[3:0]]    <= head_word;
+        column_band[head_word[3:0]]    <= gd_band;
+        column_written[head_word[3:0]] <= 1'b1;
+      end
+      if (head_en[1]) begin
+        column_word[head_next[3:0]]    <= head_next;
+        column_band[head_next[3:0]]    <= gd_band;
+        column_written[head_next[3:0]] <= 1'b1;
+      end
+    end
+    if (read_go === 1'b1) begin
+      bank_word <= read_word;
+      bank_band <= gd_band;
+    end
+  end
+
+  assign bank_next = bank_word + 1'b1;
+
+  a_bank_low: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      bank_read_reg && bank_use_reg[0] |-> column_written[bank_x_reg[7:4]]
+          && column_word[bank_x_reg[7:4]] == bank_word && column_band[bank_x_reg[7:4]] == bank_band)
+    else begin
+      hazard_fires++;
+      if (!expect_hazard) $error("bank read of word %0d found word %0d", bank_word, column_word[bank_x_reg[7:4]]);
+      else $display("expected hazard: bank read of word %0d found word %0d", bank_word, column_word[bank_x_reg[7:4]]);
+    end
+
+  a_bank_high: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      bank_read_reg && bank_use_reg[1] |-> column_written[bank_next[3:0]]
+          && column_word[bank_next[3:0]] == bank_next && column_band[bank_next[3:0]] == bank_band)
+    else begin
+      hazard_fires++;
+      if (!expect_hazard) $error("bank read of word %0d found word %0d", bank_next, column_word[bank_next[3:0]]);
+      else $display("expected hazard: bank read of word %0d found word %0d", bank_next, column_word[bank_next[3:0]]);
     end
 
   a_read_use: assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
