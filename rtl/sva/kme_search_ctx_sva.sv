@@ -8,7 +8,15 @@ module kme_search_ctx_sva (
     input logic       rst_n,
     input logic       job_clear,
     input logic [1:0] prm_block,
+    input logic [5:0] prm_cap,
     input logic [2:0] st_reg,
+    input logic [1:0] kind_reg,
+    input logic [2:0] k_reg,
+    input logic [2:0] k_last,
+    input logic       scan_done_reg,
+    input logic [5:0] iter_reg,
+    input logic       round_end,
+    input logic       p_win_reg,
     input logic       dsp_valid,
     input logic       cbq_valid,
     input logic       cbq_grant,
@@ -39,6 +47,8 @@ module kme_search_ctx_sva (
   localparam logic [2:0] ST_CUR = 3'd1;
   localparam logic [2:0] ST_ROUND = 3'd2;
   localparam logic [2:0] ST_DECIDE = 3'd3;
+  localparam logic [1:0] KIND_PRED = 2'd0;
+  localparam int RESULT_LAT = `KME_WIN_RD_LAT + 1 + `KME_SAD_LAT;
 
   // ---------------------------------------------------------------------------
   // Requests only when offered
@@ -94,6 +104,31 @@ module kme_search_ctx_sva (
   a_stream_no_reuse :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
     prm_block[1] |-> !ld_valid && !sh_valid_reg);
+
+  // ---------------------------------------------------------------------------
+  // Progress of the rounds
+  // ---------------------------------------------------------------------------
+  a_rounds_capped :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
+    st_reg != ST_IDLE |-> iter_reg <= prm_cap && (kind_reg == KIND_PRED) == (iter_reg == '0));
+
+  a_scan_in_round :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+    st_reg != ST_IDLE |-> kind_reg != 2'd3 && k_reg <= k_last && (!scan_done_reg || k_reg == k_last));
+
+  a_decide_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
+    st_reg == ST_DECIDE |=> st_reg != ST_DECIDE);
+
+  // A point from the reuse registers needs no port, so it waits only for the
+  // other three contexts
+  a_reuse_point_share :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
+    p_valid_reg && !p_win_reg && !prm_block[1] |-> ##[0:3] pt_grant);
+
+  a_round_drains :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
+    st_reg == ST_ROUND && scan_done_reg && !p_valid_reg |-> ##[0:RESULT_LAT] round_end);
 
   a_decide_with_best :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) st_reg == ST_DECIDE |-> best_valid_reg);

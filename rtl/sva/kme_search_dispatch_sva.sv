@@ -49,6 +49,7 @@ module kme_search_dispatch_sva (
   // Checks on the shadow are evaluated outside the properties, so that they
   // read it like every other process does
   logic [1:0] complete;
+  logic [1:0] settled;
   logic       take_neighbors_ok;
   logic       take_first;
   logic       take_inside;
@@ -106,6 +107,14 @@ module kme_search_dispatch_sva (
     return ok;
   endfunction
 
+  function automatic bit all_reported(int h);
+    bit ok = 1'b1;
+    for (int i = 0; i < 8; i++)
+    for (int j = 0; j < 8; j++)
+    for (int r = 0; r < 2; r++) ok &= !sent[h][i][j][r] || reported[h][i][j][r];
+    return ok;
+  endfunction
+
   function automatic bit all_dispatched(int h);
     bit ok = 1'b1;
     for (int i = 0; i < rows_kept[h]; i++)
@@ -142,7 +151,10 @@ module kme_search_dispatch_sva (
     last_col = (64 >> block_shift) - 1;
     dsp_brow = int'(dsp_block_y[5:0]) >> block_shift;
     dsp_bcol = int'(dsp_block_x[5:0]) >> block_shift;
-    for (int h = 0; h < 2; h++) complete[h] = all_dispatched(h);
+    for (int h = 0; h < 2; h++) begin
+      complete[h] = all_dispatched(h);
+      settled[h]  = all_reported(h);
+    end
     take_neighbors_ok = neighbors_reported(dsp_half, dsp_brow, dsp_bcol, dsp_ref);
     take_first = !sent[dsp_half][dsp_brow][dsp_bcol][dsp_ref];
     take_inside = dsp_bcol < cols_of(dsp_half) && dsp_brow < rows_of(dsp_half) &&
@@ -162,6 +174,15 @@ module kme_search_dispatch_sva (
     a_none_lost :
     assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       ctu_start[h] && used[h] && !stop_seen && !job_stop |-> complete[h]);
+
+    // Every search handed out was reported once before its half is reused
+    a_all_reported :
+    assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      ctu_start[h] && used[h] |-> settled[h]);
+
+    a_all_reported_at_end :
+    assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      job_clear && used[h] |-> settled[h]);
 
     a_none_lost_at_end :
     assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)

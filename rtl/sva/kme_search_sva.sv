@@ -58,21 +58,36 @@ module kme_search_sva (
     input logic        prt_ready,
     input logic        prt_drop,
 
-    input logic                     dsp_take,
-    input logic [   `KME_CTX_N-1:0] ctx_dispatch,
-    input logic [   `KME_CTX_N-1:0] ctx_busy,
-    input logic [   `KME_CTX_N-1:0] ctx_ref,
-    input logic [   `KME_CTX_N-1:0] pt_grant,
-    input logic [   `KME_CTX_N-1:0] pt_win,
-    input logic [   `KME_CTX_N-1:0] fin_valid,
-    input logic [   `KME_CTX_N-1:0] fin_grant,
-    input logic [`KME_CTX_N*12-1:0] fin_block_y,
-    input logic                     sad_in_valid,
-    input logic                     sad_in_first,
-    input logic                     sad_in_last,
-    input logic [   `KME_TAG_W-1:0] sad_in_tag,
-    input logic                     sad_out_valid,
-    input logic [   `KME_TAG_W-1:0] sad_out_tag
+    input logic                      dsp_take,
+    input logic                      dsp_half,
+    input logic [`KME_REC_IDX_W-1:0] dsp_index,
+    input logic                      dsp_ref,
+    input logic [              11:0] dsp_block_x,
+    input logic [              11:0] dsp_block_y,
+    input logic                      res_done_half,
+    input logic [`KME_REC_IDX_W-1:0] res_done_index,
+    input logic                      res_done_ref,
+    input logic [              11:0] res_done_block_x,
+    input logic [              11:0] res_done_block_y,
+    input logic [    `KME_CTX_W-1:0] fin_first_reg,
+    input logic                      mode_stream_reg,
+    input logic [    `KME_CAP_W-1:0] prm_cap,
+    input logic [    `KME_CTX_N-1:0] ld_valid,
+    input logic [    `KME_CTX_N-1:0] ld_grant,
+    input logic [    `KME_CTX_N-1:0] ctx_dispatch,
+    input logic [    `KME_CTX_N-1:0] ctx_busy,
+    input logic [    `KME_CTX_N-1:0] ctx_ref,
+    input logic [    `KME_CTX_N-1:0] pt_grant,
+    input logic [    `KME_CTX_N-1:0] pt_win,
+    input logic [    `KME_CTX_N-1:0] fin_valid,
+    input logic [    `KME_CTX_N-1:0] fin_grant,
+    input logic [ `KME_CTX_N*12-1:0] fin_block_y,
+    input logic                      sad_in_valid,
+    input logic                      sad_in_first,
+    input logic                      sad_in_last,
+    input logic [    `KME_TAG_W-1:0] sad_in_tag,
+    input logic                      sad_out_valid,
+    input logic [    `KME_TAG_W-1:0] sad_out_tag
 );
 
   // Properties that span a clock edge skip the first cycle after reset,
@@ -86,6 +101,7 @@ module kme_search_sva (
   localparam int OPERAND_LAT = WIN_LAT + 1;
   localparam int ISSUE_TO_RESULT = OPERAND_LAT + `KME_SAD_LAT;
   localparam int PRED_LAT = `KME_PRED_LAT;
+  localparam int CW_SVA = `KME_CTX_W;
 
   // ---------------------------------------------------------------------------
   // Handshakes
@@ -265,6 +281,118 @@ module kme_search_sva (
   a_report_after_pick :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
     (fin_grant != '0) |=> res_done_valid);
+
+  // ---------------------------------------------------------------------------
+  // Contexts neither lost nor shared
+  // ---------------------------------------------------------------------------
+  localparam int ID_W = `KME_REC_IDX_W + 26;
+
+  logic [N-1:0] held;
+  logic [N-1:0][ID_W-1:0] search_id;
+  logic report_due;
+  logic [CW_SVA-1:0] report_ctx;
+
+  wire [ID_W-1:0] dispatch_id = {dsp_half, dsp_index, dsp_ref, dsp_block_x, dsp_block_y};
+  wire [ID_W-1:0] report_id = {
+    res_done_half, res_done_index, res_done_ref, res_done_block_x, res_done_block_y
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      held       <= '0;
+      report_due <= 1'b0;
+    end else begin
+      held       <= (held | ctx_dispatch) & ~fin_grant;
+      report_due <= (fin_grant != '0);
+    end
+    for (int c = 0; c < N; c++) begin
+      if (ctx_dispatch[c]) search_id[c] <= dispatch_id;
+      if (fin_grant[c]) report_ctx <= CW_SVA'(c);
+    end
+  end
+
+  a_dispatch_one_context :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) $onehot0(
+      ctx_dispatch
+  ) && ((ctx_dispatch != '0) == dsp_take));
+
+  a_busy_until_report :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear) ctx_busy == held);
+
+  a_report_one_context :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) $onehot0(
+      fin_grant
+  ) && (fin_grant & ~fin_valid) == '0);
+
+  a_report_after_grant :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
+    res_done_valid == report_due);
+
+  a_report_own_search :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
+    res_done_valid |-> report_id == search_id[report_ctx]);
+
+  a_open_per_context :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
+    open_searches == $countones(
+      ctx_busy
+  ) + int'(res_done_valid));
+
+  for (genvar c = 0; c < N; c++) begin : g_report
+    a_finish_reported :
+    assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
+      fin_valid[c] |-> ##[0:N-1] fin_grant[c]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Search completion bound
+  // ---------------------------------------------------------------------------
+  // The bound holds for blocks up to 16x16 while every read port is ready
+  // and each neighborhood read is granted within LOAD_WAIT cycles. A search
+  // that meets these conditions from its dispatch to its report is checked.
+  localparam int LOAD_WAIT = 12;
+  localparam int PRED_ROUND = 34;
+  localparam int DIAMOND_ROUND = 4 * (LOAD_WAIT + 1) + 46;
+  localparam int FIXED_CYCLES = 8 + PRED_ROUND + 4;
+
+  for (genvar c = 0; c < N; c++) begin : g_bound
+    int search_age;
+    int load_wait;
+    bit search_clean;
+
+    always @(posedge clk) begin
+      if (!rst_n || ctx_dispatch[c]) begin
+        search_age   <= 0;
+        search_clean <= !mode_stream_reg;
+      end else begin
+        search_age <= search_age + 1;
+        if (!win0_rd_ready || !win1_rd_ready || !cb_rd_ready || !pq_ready ||
+            (ld_valid[c] && !ld_grant[c] && load_wait >= LOAD_WAIT))
+          search_clean <= 1'b0;
+      end
+      if (!rst_n || !ld_valid[c] || ld_grant[c]) load_wait <= 0;
+      else load_wait <= load_wait + 1;
+    end
+
+    // The proof assumes this wait, and every test checks it while the
+    // port of the context stays ready
+    bit load_ready;
+
+    always @(posedge clk) begin
+      if (!rst_n || !ld_valid[c] || ld_grant[c]) load_ready <= 1'b1;
+      else if (ctx_ref[c] ? !win1_rd_ready : !win0_rd_ready) load_ready <= 1'b0;
+    end
+
+    a_load_wait :
+    assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
+      ld_valid[c] && load_ready && (ctx_ref[c] ? win1_rd_ready : win0_rd_ready) |->
+        load_wait < LOAD_WAIT || ld_grant[c]);
+
+    a_search_bound :
+    assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
+      fin_grant[c] && search_clean && win0_rd_ready && win1_rd_ready && cb_rd_ready && pq_ready |->
+        search_age <= FIXED_CYCLES + int'(prm_cap) * DIAMOND_ROUND);
+  end
 
   // ---------------------------------------------------------------------------
   // Job control
