@@ -759,6 +759,57 @@ and COLOC
 The 3840x64 case is one CTU row of the 8x8 throughput case without memory
 latency. The top level measures the full case.
 
+Completion bound
+----------------
+
+In 8x8 and 16x16 modes a context reports its search within 46 + 98 * CAP
+cycles of its dispatch (3,182 cycles at CAP 32), provided that every read
+port (both windows, the current CTU buffer and the predictor query) is ready
+in every cycle, that the window and buffer return each tile
+``KME_WIN_RD_LAT`` and ``KME_CB_RD_LAT`` cycles after its read, that the
+answer returns ``KME_PRED_LAT`` cycles after the query, and that each
+neighborhood read is granted within 12 cycles of its request. The bound is
+proved by make formal (proof search_bound) and checked in the simulator for
+every search that meets these conditions.
+
+A search passes through the phases listed below. Each limit counts the
+cycles that the phase can last, so the limits add up to the bound.
+
+=====================  ======  ==================================================
+Phase                  Cycles  Reason
+=====================  ======  ==================================================
+Current tile and       8       The tile read waits for at most three other
+answer                         contexts, goes out a cycle later and returns 3
+                               cycles after that. The answer returns 2 cycles
+                               after the query, which leaves in the first cycle.
+Neighborhood read      13      Up to four per diamond round, each granted
+                               within 12 cycles of its request.
+Last tile and first    3       The last neighborhood tile returns 3 cycles after
+point                          its grant, and the first point is scanned in that
+                               cycle.
+Each further point     4       The round-robin issue serves each of the other
+                               three contexts at most once before this one.
+Drain                  14      The last point waits at most 3 cycles for issue,
+                               its result returns 10 cycles after issue and the
+                               round ends in that cycle.
+Decision               1
+Report                 4       Finished contexts are reported one per cycle in
+                               round-robin order.
+=====================  ======  ==================================================
+
+The predictor round has no neighborhood reads and five points, so it takes at
+most 3 + 4 * 4 + 14 + 1 = 34 cycles. A large diamond round takes at most
+4 * 13 + 3 + 7 * 4 + 14 + 1 = 98 cycles, and a small one less. At most CAP
+diamond rounds follow the predictor round, which gives 8 + 34 + 98 * CAP + 4.
+Points that are passed over, skipped or found in the visited filter only
+shorten a round.
+
+The 12-cycle grant of a neighborhood read is an assumption, because a read
+yields its window port to the predictor points of the other contexts, and the
+proof does not bound how many of those fall into one read's wait. The bound
+does not cover 32x32 and 64x64 blocks, where a point is a stream of up to 16
+tiles and the stream owner waits for the other contexts' streams.
+
 Predictors
 ==========
 

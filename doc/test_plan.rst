@@ -229,3 +229,74 @@ long_largest_b16_10  16x16  10    2,332.5         114 s
 long_largest_b32_8   32x32  8     2,201.4         97 s
 long_largest_b64_10  64x64  10    2,321.6         103 s
 ===================  =====  ====  ==============  =========
+
+Formal Proofs
+=============
+
+The proofs run with SymbiYosys on the shipped RTL, one folder per proof in
+``dv/formal``, each with its ``.sby`` file, its wrapper and a planted fault
+(``fault.txt``: file, old text, new text). The planted faults are deliberate
+test bugs. Each is applied to a copy of the RTL and must make its proof fail
+with a counterexample from reset. ``make formal`` runs every proof and every
+planted fault, and an undecided or timed-out proof fails it. The proofs are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 12 10 14 30 20 16
+
+   * - Proof
+     - Property
+     - Form and engine
+     - Depth
+     - Sizes
+     - Assumptions
+     - Cut
+     - Planted fault
+   * - search_contexts
+     - Every search that dispatch hands over is taken by exactly one free
+       context. A context is busy exactly from its hand-over to its report
+       grant, holds the search it took, and its report carries that search.
+       Each report reaches the results unit and dispatch once, the open
+       count equals the busy contexts plus the pending report, and a
+       finished context is reported within 3 cycles.
+     - Clocked assertions on shadow state in the wrapper (a busy shadow, a
+       search shadow per context, a count of hand-overs minus reports).
+       k-induction with yices.
+     - Induction depth 8. The base case reaches the planted fault at step 7.
+     - Full size: four contexts, dispatch and CTU tracking as shipped, every
+       block size, every parameter value free.
+     - Reset in the first cycle. ``job_clear`` only while the controller is
+       idle, as ``a_clear_when_idle`` checks in every test. Every other input
+       is free in every cycle.
+     - ``kme_sad_array`` is a black box with free outputs. A result returns
+       exactly 6 cycles after the last tile of its point (10 after issue) with
+       that tile's tag. The reuse registers feed only the array and drop out.
+     - ``ctx_dispatch`` takes every free context instead of the lowest one.
+   * - search_bound
+     - In 8x8 and 16x16 modes a context reports its search within
+       46 + 98 * CAP cycles of its dispatch (design document, section
+       Completion bound). Each phase of the search stays within its limit,
+       and the diamond rounds never exceed CAP.
+     - Clocked assertions on a per-context age, the phase limits passed so
+       far and the age of the current phase, with helper invariants on the
+       work in flight. k-induction with yices.
+     - Induction depth 8. The base case reaches the planted fault at step 6.
+     - Full size: four contexts and full widths, CAP 0 to 63, which contains
+       the accepted range 1 to 32.
+     - As above, plus: block size 8x8 or 16x16, CAP constant between job
+       clears, every read port ready in every cycle, window and buffer tiles
+       returned 3 cycles after their read with its tag, the answer 2 cycles
+       after its query, and each neighborhood read granted within 12 cycles.
+     - As above, plus dispatch, CTU tracking, ``kme_search_ctx_pred``,
+       ``kme_search_ctx_geom`` and ``kme_search_visited`` are black boxes with
+       free outputs, so every order of hand-overs, every predictor set and
+       every visited-filter answer is covered.
+     - The predictor answer is routed by the first stage of the context
+       shift register instead of the last, so a context waits for an answer
+       that went to another one.
+
+The bound proof leaves two gaps. The 12-cycle grant of a neighborhood read is
+assumed, not proved, and the bound of 32x32 and 64x64 blocks is not proved.
+The simulator checks the bound (``a_search_bound``) for every search in every
+test that met the proof's conditions from dispatch to report.
