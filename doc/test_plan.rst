@@ -281,7 +281,7 @@ listed below.
      - Clocked assertions on a per-context age, the phase limits passed so
        far and the age of the current phase, with helper invariants on the
        work in flight. k-induction with yices.
-     - Induction depth 8. The base case reaches the planted fault at step 6.
+     - Induction depth 7. The base case reaches the planted fault at step 6.
      - Full size: four contexts and full widths, CAP 0 to 63, which contains
        the accepted range 1 to 32.
      - As above, plus: block size 8x8 or 16x16, CAP constant between job

@@ -3,7 +3,7 @@
 # =============================================================================
 [options]
 mode prove
-depth 8
+depth 7
 
 [engines]
 smtbmc yices
