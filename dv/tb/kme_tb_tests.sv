@@ -293,6 +293,27 @@ package kme_tb_tests_pkg;
     endtask
 
     // Abort in mid-frame, with a queued job, at completion, and when idle
+    // One abort in mid-job, then a new job from an idle engine
+    task test_abort_restart();
+      kme_tb_job first;
+      kme_tb_job after;
+
+      first = new_job("restart_aborted", 352, 288);
+      use_file(first, generator, 2, 1);
+      after = new_job("restart_after", 128, 96);
+      use_synth(after, KME_SYN_GRADIENT, 4, 10);
+      prepare(first);
+      prepare(after);
+      run_job(first);
+      wait_records(first, 60);
+      first.allowed = ALLOW_ABORTED;
+      abort();
+      check_end("abort in mid-job", IRQ_ABORTED);
+      run_job(after);
+      check_end("job after the abort");
+      if (after.status != ST_DONE) fail("abort_restart: the job after the abort did not finish");
+    endtask
+
     task test_abort();
       kme_tb_job first;
       kme_tb_job queued;
@@ -2443,7 +2464,7 @@ package kme_tb_tests_pkg;
                      read_limit));
 
       case (test_name)
-        "cif":          test_pairs(352, 288, 2);
+        "cif":          test_pairs(352, 288, pairs);
         "hd":           test_pairs(1280, 720, 1);
         "wide":         test_wide();
         "flat":         test_flat();
@@ -2466,6 +2487,7 @@ package kme_tb_tests_pkg;
         "cost_table":   test_cost_table();
         "storm":        test_storm();
         "abort_sweep":  test_abort_sweep();
+        "abort_restart": test_abort_restart();
         "abort_stall":  test_abort_stall();
         "slverr_place": test_slverr_place();
         "reset_sweep":  test_reset_sweep();
