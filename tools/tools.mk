@@ -10,6 +10,10 @@ SYN_TOOL     := gatesyn
 # One simulation run: compile (cached) and run at once
 SIM_TEMPLATE := $(SIM_TOOL) sim -f {flist} {csrc} --top {top} --seed {seed} --cache {cache} {plusargs}
 
+# Gate-level run of a netlist with the kit's cell models, four-state from
+# unknown values, with the cells' timing paths and checks off
+NETSIM_TEMPLATE := $(SIM_TOOL) sim -nospecify -f {flist} {csrc} --top {top} --seed {seed} --cache {cache} {plusargs}
+
 # Same run starting the design from a random two-state image
 SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module kme_top
 
@@ -19,6 +23,7 @@ ELAB_CMD = $(SYN_TOOL) lint --top kme_top --rules chip --no-latches \
   $(foreach m,$(ELAB_MACROS),--blackbox $(m)) $(foreach m,$(ELAB_MACROS),rtl/macros/$(m).v) -f
 
 export SIM_TEMPLATE
+export NETSIM_TEMPLATE
 export SIM_RANDOM_INIT
 
 # Build check alone, for the mutant runs
