@@ -11,7 +11,8 @@ RTL_LIST   := rtl/kme.f
 UNIT_LIST  := $(sort $(wildcard dv/tests/unit_*.list))
 TOP_LIST   := dv/tests/top.list
 
-.PHONY: all check lint test test-unit test-top test-long test-verilator inputs model-test elab synth mutants clean
+.PHONY: all check lint test test-unit test-top test-long test-verilator inputs model-test elab synth \
+  netsim mutants clean
 
 all: check
 
@@ -69,6 +70,17 @@ elab:
 
 synth:
 	bash tools/synth.sh $(BUILD)/synth
+
+# -----------------------------------------------------------------------------
+# Netlist checks, outside continuous integration
+# -----------------------------------------------------------------------------
+# NETLIST names the netlist to simulate: that of make synth by default, or the
+# routed one. The scenarios run from unknown values with X checks.
+NETLIST ?= $(BUILD)/synth/kme_top.v
+
+netsim: inputs
+	python3 dv/netsim/run_netsim.py --netlist $(NETLIST) --build $(BUILD)/netsim/$(notdir $(basename $(NETLIST))) \
+	  --jobs $(if $(filter $(JOBS),1),1,2) $(if $(ONLY),--only $(ONLY))
 
 mutants:
 	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)

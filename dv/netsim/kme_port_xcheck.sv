@@ -1,0 +1,220 @@
+// =============================================================================
+// kme_port_xcheck.sv : unknown values at the ports and in the flops
+// =============================================================================
+`include "kme_defs.vh"
+
+module kme_port_xcheck (
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire                        s_axil_awready,
+    input wire                        s_axil_wready,
+    input wire                        s_axil_bvalid,
+    input wire [                 1:0] s_axil_bresp,
+    input wire                        s_axil_arready,
+    input wire                        s_axil_rvalid,
+    input wire [`KME_AXIL_DATA_W-1:0] s_axil_rdata,
+    input wire [                 1:0] s_axil_rresp,
+    input wire [   `KME_AXI_ID_W-1:0] m_axi_arid,
+    input wire [ `KME_AXI_ADDR_W-1:0] m_axi_araddr,
+    input wire [                 7:0] m_axi_arlen,
+    input wire [                 2:0] m_axi_arsize,
+    input wire [                 1:0] m_axi_arburst,
+    input wire                        m_axi_arlock,
+    input wire [                 3:0] m_axi_arcache,
+    input wire [                 2:0] m_axi_arprot,
+    input wire [                 3:0] m_axi_arqos,
+    input wire                        m_axi_arvalid,
+    input wire                        m_axi_arready,
+    input wire                        m_axi_rready,
+    input wire [   `KME_AXI_ID_W-1:0] m_axi_awid,
+    input wire [ `KME_AXI_ADDR_W-1:0] m_axi_awaddr,
+    input wire [                 7:0] m_axi_awlen,
+    input wire [                 2:0] m_axi_awsize,
+    input wire [                 1:0] m_axi_awburst,
+    input wire                        m_axi_awlock,
+    input wire [                 3:0] m_axi_awcache,
+    input wire [                 2:0] m_axi_awprot,
+    input wire [                 3:0] m_axi_awqos,
+    input wire                        m_axi_awvalid,
+    input wire [ `KME_AXI_DATA_W-1:0] m_axi_wdata,
+    input wire [ `KME_AXI_STRB_W-1:0] m_axi_wstrb,
+    input wire                        m_axi_wlast,
+    input wire                        m_axi_wvalid,
+    input wire                        m_axi_bready,
+    input wire                        m_axis_tvalid,
+    input wire                        m_axis_tready,
+    input wire [`KME_AXIS_DATA_W-1:0] m_axis_tdata,
+    input wire                        m_axis_tlast,
+    input wire                        irq
+);
+  import kme_netsim_pkg::*;
+
+  string allowed_patterns[$];
+  string allowed_reasons[$];
+  int    checks_done   = 0;
+  bit    read_checked  = 0;
+  bit    trail_checked = 0;
+
+  // ---------------------------------------------------------------------------
+  // Allowed list
+  // ---------------------------------------------------------------------------
+  // One line per register pattern, then the reason; '#' starts a comment.
+  initial begin
+    string path;
+    string line;
+    string pattern;
+    int    file;
+
+    if ($value$plusargs("x_allowed=%s", path)) begin
+      file = $fopen(path, "r");
+      if (file == 0) kme_tb_pkg::fail($sformatf("cannot open the allowed list %s", path));
+      while ($fgets(line, file)) begin
+        if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+        if ($sscanf(line, "%s", pattern) != 1) continue;
+        allowed_patterns.push_back(pattern);
+        allowed_reasons.push_back(line.substr(pattern.len(), line.len() - 1));
+      end
+      $fclose(file);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Port checks
+  // ---------------------------------------------------------------------------
+  // Outputs are sampled at the falling edge, away from the flops' own edge.
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
+  always @(negedge clk) begin
+    if (reset_seen) begin
+      if ($isunknown({s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid,
+                      m_axi_arvalid, m_axi_rready, m_axi_awvalid, m_axi_wvalid, m_axi_bready,
+                      m_axis_tvalid, irq}))
+        kme_tb_pkg::fail($sformatf(
+                         "valid, ready or irq unknown (awready wready bvalid arready rvalid arvalid rready awvalid wvalid bready tvalid irq): %b %b %b %b %b %b %b %b %b %b %b %b",
+                         s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready,
+                         s_axil_rvalid, m_axi_arvalid, m_axi_rready, m_axi_awvalid,
+                         m_axi_wvalid, m_axi_bready, m_axis_tvalid, irq));
+      if (s_axil_bvalid && $isunknown(s_axil_bresp))
+        kme_tb_pkg::fail($sformatf("bresp unknown: %b", s_axil_bresp));
+      if (s_axil_rvalid && $isunknown({s_axil_rresp, s_axil_rdata}))
+        kme_tb_pkg::fail($sformatf("read response unknown: %b %h", s_axil_rresp, s_axil_rdata));
+      if (m_axi_arvalid && $isunknown({m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize,
+                                       m_axi_arburst, m_axi_arlock, m_axi_arcache, m_axi_arprot,
+                                       m_axi_arqos}))
+        kme_tb_pkg::fail($sformatf("read address unknown: id %h addr %h len %h", m_axi_arid,
+                                   m_axi_araddr, m_axi_arlen));
+      if (m_axi_awvalid && $isunknown({m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize,
+                                       m_axi_awburst, m_axi_awlock, m_axi_awcache, m_axi_awprot,
+                                       m_axi_awqos}))
+        kme_tb_pkg::fail($sformatf("write address unknown: id %h addr %h len %h", m_axi_awid,
+                                   m_axi_awaddr, m_axi_awlen));
+      if (m_axi_wvalid) begin
+        if ($isunknown({m_axi_wstrb, m_axi_wlast}))
+          kme_tb_pkg::fail($sformatf("write strobes unknown: %b last %b", m_axi_wstrb,
+                                     m_axi_wlast));
+        for (int k = 0; k < `KME_AXI_STRB_W; k++)
+          if (m_axi_wstrb[k] === 1'b1 && $isunknown(m_axi_wdata[8*k+:8]))
+            kme_tb_pkg::fail($sformatf("write data byte %0d unknown: %h", k, m_axi_wdata));
+      end
+      if (m_axis_tvalid && $isunknown({m_axis_tlast, m_axis_tdata}))
+        kme_tb_pkg::fail($sformatf("stream beat unknown: last %b data %h", m_axis_tlast,
+                                   m_axis_tdata));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flop checks
+  // ---------------------------------------------------------------------------
+  // The first check comes with the first read burst after reset, once the
+  // first job has started. Registers without a reset are let off there, told
+  // by the cell suffix that synthesis gives them ($_DFF_P_, $_DFFE_PP_). The
+  // second comes with the first trailer, when a whole job has run, and tests
+  // every flop. The allowed list can let off only registers without a reset.
+  function automatic bit has_reset(string name);
+    for (int i = 0; i + 6 <= name.len(); i++)
+      if (name.substr(i, i + 5) == "$_DFF_" || name.substr(i, i + 5) == "$_DFFE") return 0;
+    return 1;
+  endfunction
+
+  task automatic check_flops(string moment, bit reset_only);
+    int    unexpected = 0;
+    int    allowed = 0;
+    int    unreset = 0;
+    int    by_pattern[string];
+    int    by_register[string];
+    string name;
+
+    x_flops.delete();
+    ->flop_check;
+    #0.5;
+    foreach (x_flops[i]) begin
+      bit matched = 0;
+      if (reset_only && !has_reset(x_flops[i])) begin
+        unreset++;
+        continue;
+      end
+      name = register_name(x_flops[i]);
+      if (has_reset(x_flops[i])) begin
+        unexpected++;
+        by_register[name]++;
+        continue;
+      end
+      foreach (allowed_patterns[j])
+        if (glob(allowed_patterns[j], name)) begin
+          matched = 1;
+          by_pattern[allowed_patterns[j]]++;
+          break;
+        end
+      if (matched) begin
+        allowed++;
+      end else begin
+        unexpected++;
+        by_register[name]++;
+      end
+    end
+    $display("[netsim] flop check at %s: %0d flops, %0d unknown, %0d without reset let off, %0d allowed by the list, %0d not allowed",
+             moment, flops_bound, x_flops.size(), unreset, allowed, unexpected);
+    foreach (by_pattern[pattern]) $display("[netsim]   allowed %6d  %s", by_pattern[pattern], pattern);
+    foreach (by_register[register])
+      $display("[netsim]   UNKNOWN %6d  %s", by_register[register], register);
+    checks_done++;
+    if (flops_bound == 0) kme_tb_pkg::fail("no flop is scanned");
+    if (unexpected != 0) kme_tb_pkg::fail($sformatf("%0d flops unknown at %s", unexpected, moment));
+  endtask
+
+  always @(negedge clk) begin
+    if (reset_seen && rst_n === 1'b1) begin
+      if (!read_checked && m_axi_arvalid === 1'b1 && m_axi_arready === 1'b1) begin
+        read_checked = 1;
+        check_flops("the first read burst", 1);
+      end else if (!trail_checked && m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1 &&
+                   m_axis_tlast === 1'b1) begin
+        trail_checked = 1;
+        check_flops("the first trailer", 0);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Progress
+  // ---------------------------------------------------------------------------
+  longint cycle = 0;
+  longint beat  = 10_000;
+
+  initial void'($value$plusargs("netsim_beat=%d", beat));
+
+  always @(posedge clk) begin
+    cycle++;
+    if (beat > 0 && cycle % beat == 0) begin
+      $display("[netsim] cycle %0d", cycle);
+      $fflush();
+    end
+  end
+
+  final begin
+    $display("[netsim] flop checks done: %0d of 2", checks_done);
+  end
+
+endmodule
