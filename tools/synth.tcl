@@ -1,10 +1,12 @@
 # =============================================================================
 # synth.tcl : synthesis of the whole engine at the slow corner
 # =============================================================================
-# Arguments: output folder, file list, top module.
+# Arguments: output folder, file list, top module, modules kept in place
+# (optional, for the equivalence check by units).
 set out_dir   [lindex $argv 0]
 set file_list [lindex $argv 1]
 set top       [lindex $argv 2]
+set kept      [lindex $argv 3]
 
 set platform  $::env(FLOW_HOME)/platforms/asap7
 set lib_dir   $platform/lib/NLDM
@@ -39,6 +41,9 @@ foreach line [split [string trim [read [open $file_list]]] "\n"] {
 set include_args {}
 foreach dir $includes { lappend include_args -include $dir }
 set_design_rules -same_polarity
+if {$kept ne ""} {
+  set_keep_hierarchy -in_place $kept
+}
 read_rtl -top $top {*}$include_args {*}$sources
 link_design $top
 read_sdc syn/kme.sdc
