@@ -12,7 +12,7 @@ UNIT_LIST  := $(sort $(wildcard dv/tests/unit_*.list))
 TOP_LIST   := dv/tests/top.list
 
 .PHONY: all check lint test test-unit test-top test-long test-verilator inputs model-test elab synth \
-  netsim mutants clean
+  eqcheck netsim mutants clean
 
 all: check
 
@@ -74,6 +74,13 @@ synth:
 # -----------------------------------------------------------------------------
 # Netlist checks, outside continuous integration
 # -----------------------------------------------------------------------------
+# The equivalence check proves the netlist of make synth equal to the RTL, and
+# the routed netlist too when ROUTED names it (see tools/README.rst).
+ROUTED ?=
+
+eqcheck:
+	bash tools/eqcheck.sh $(BUILD)/eqcheck $(BUILD)/synth/kme_top.v $(ROUTED)
+
 # NETLIST names the netlist to simulate: that of make synth by default, or the
 # routed one. The scenarios run from unknown values with X checks.
 NETLIST ?= $(BUILD)/synth/kme_top.v
