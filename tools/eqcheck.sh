@@ -32,7 +32,7 @@ for unit in $top_units $search_units; do
   [ "$unit" = kme_search ] || tree+=" $unit"
 done
 
-mkdir -p "$build"
+mkdir -p "$build/units_synth"
 summary=$build/summary.txt
 : > "$summary"
 status=0
