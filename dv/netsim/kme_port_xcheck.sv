@@ -53,7 +53,7 @@ module kme_port_xcheck (
   string allowed_reasons[$];
   int    checks_done   = 0;
   bit    read_checked  = 0;
-  bit    trail_checked = 0;
+  int    trailers      = 0;
 
   // ---------------------------------------------------------------------------
   // Allowed list
@@ -130,8 +130,8 @@ module kme_port_xcheck (
   // The first check comes with the first read burst after reset, once the
   // first job has started. Registers without a reset are let off there, told
   // by the cell suffix that synthesis gives them ($_DFF_P_, $_DFFE_PP_). The
-  // second comes with the first trailer, when a whole job has run, and tests
-  // every flop. The allowed list can let off only registers without a reset.
+  // others come with every trailer, when a job has ended, and test every
+  // flop. The allowed list can let off only registers without a reset.
   function automatic bit has_reset(string name);
     for (int i = 0; i + 6 <= name.len(); i++)
       if (name.substr(i, i + 5) == "$_DFF_" || name.substr(i, i + 5) == "$_DFFE") return 0;
@@ -189,10 +189,9 @@ module kme_port_xcheck (
       if (!read_checked && m_axi_arvalid === 1'b1 && m_axi_arready === 1'b1) begin
         read_checked = 1;
         check_flops("the first read burst", 1);
-      end else if (!trail_checked && m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1 &&
-                   m_axis_tlast === 1'b1) begin
-        trail_checked = 1;
-        check_flops("the first trailer", 0);
+      end else if (m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1 && m_axis_tlast === 1'b1) begin
+        trailers++;
+        check_flops($sformatf("trailer %0d", trailers), 0);
       end
     end
   end
@@ -214,7 +213,7 @@ module kme_port_xcheck (
   end
 
   final begin
-    $display("[netsim] flop checks done: %0d of 2", checks_done);
+    $display("[netsim] flop checks done: %0d", checks_done);
   end
 
 endmodule

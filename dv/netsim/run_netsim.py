@@ -5,8 +5,8 @@
 """Run the netlist scenarios in the simulator, four-state from unknown values.
 
 A scenario passes when the simulator exits 0, the log holds 'TEST PASSED'
-and no 'TEST FAILED', and both flop checks ran and found no unknown flop
-outside the allowed list.
+and no 'TEST FAILED', and the flop checks at the first read burst and at the
+trailers ran and found no unknown flop outside the allowed list.
 """
 import argparse
 import concurrent.futures
@@ -81,8 +81,10 @@ def verdict(output, code):
         reasons.append('no TEST PASSED')
     checks = re.findall(r'flop check at (.*?): (\d+) flops, (\d+) unknown, (\d+) without reset '
                         r'let off, (\d+) allowed by the list, (\d+) not allowed', output)
-    if len(checks) != 2:
-        reasons.append(f'{len(checks)} of 2 flop checks ran')
+    if not any(moment == 'the first read burst' for moment, *_ in checks):
+        reasons.append('no flop check at the first read burst')
+    if not any(moment.startswith('trailer') for moment, *_ in checks):
+        reasons.append('no flop check at a trailer')
     for moment, flops, _, _, _, refused in checks:
         if int(flops) == 0 or int(refused) != 0:
             reasons.append(f'flop check at {moment}: {refused} unknown flops not allowed')
