@@ -75,7 +75,8 @@ synth:
 # Netlist checks, outside continuous integration
 # -----------------------------------------------------------------------------
 # The equivalence check proves the netlist of make synth equal to the RTL, and
-# the routed netlist too when ROUTED names it (see tools/README.rst).
+# the routed netlist too when ROUTED names it (Tool Set-up, section
+# Equivalence Check).
 ROUTED ?=
 
 eqcheck:

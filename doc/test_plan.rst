@@ -119,6 +119,8 @@ abort_submit               ABORT and SUBMIT in one write, strobes and
                            unaligned addresses
 abort_held                 Aborts held behind a done trailer or a drain, and
                            an error, each followed by a submit that must run
+abort_restart              Abort after 60 records of a 352x288 job, then a
+                           128x96 job from the idle engine
 pred_cif, pred_hd          Two references, spatial and co-located predictors
                            and the vector cost on each generator at 8 and
                            10 bits, with the output field of one job read in
@@ -229,3 +231,107 @@ long_largest_b16_10  16x16  10    2,332.5         114 s
 long_largest_b32_8   32x32  8     2,201.4         97 s
 long_largest_b64_10  64x64  10    2,321.6         103 s
 ===================  =====  ====  ==============  =========
+
+Netlist Tests
+=============
+
+The netlist runs and the equivalence check run outside continuous
+integration, by ``make netsim`` and ``make eqcheck``.
+
+Netlist Simulation
+------------------
+
+``make netsim`` runs the top-level testbench on a gate-level netlist, that of
+``make synth`` unless ``NETLIST`` names another, such as the routed netlist.
+The netlist runs with the kit's cell models without timing and with the
+project's RAM macro models, in four states from unknown values with no random
+start. Records and trailers are checked against the model as in the RTL runs.
+Both scenarios run jobs of MODE 0x01, so neither reads or writes the field. The
+bound checkers of ``rtl/sva`` do not run, because they read
+signals inside the units. The scenarios are listed below.
+
+=====================  ===================================================
+Scenario               Purpose
+=====================  ===================================================
+netsim_cif_noise       One bit-exact 352x288 noise job (cif, ``+pairs=1``,
+                       seed 13)
+netsim_abort_restart   Abort in mid-job, then a new job (abort_restart,
+                       seed 316)
+=====================  ===================================================
+
+The checks for unknown values are listed below. A scenario fails at the first
+check that finds one.
+
+- From the first rising edge with ``rst_n`` low, every valid, ready and
+  ``irq`` output is known at each falling edge, and so is the payload of
+  every valid (write data in the strobed bytes only).
+- From the same edge, the chip enable of each RAM macro is known, and so are
+  its write enable and address while it is enabled. The macro models take an
+  unknown enable as low and would hide it.
+- At the first read burst after reset, when the first job has started, every
+  flop of a register with a reset is known.
+- At every trailer, when a job has ended, every flop is known except
+  those of ``dv/netsim/x_allowed.txt``. The list holds only registers without a
+  reset that jobs of MODE 0x01 never load: the second reference window and its
+  band reader, the field path, the predictor storage, the second entry of the
+  job queue and the write buffer slots of the results store. A flop of a
+  register with a reset is never let off.
+
+Each scan reads all 88,796 flops of the synthesized netlist and prints the
+unknown ones by register. A run without the scan at the first read burst or
+without one at a trailer fails.
+
+The figures measured by ``make netsim`` on the netlist of ``make synth``, with
+the two scenarios run in parallel on the shared machine, are listed below.
+Wall times include the build of about a minute.
+
+=====================  ======  ===========  ================  =========
+Scenario               Cycles  Wall time    Unknown flops at  Result
+                                            the trailers
+=====================  ======  ===========  ================  =========
+netsim_cif_noise       41,255  557 s        16,056            Pass
+netsim_abort_restart   15,265  245 s        16,146, 14,794    Pass
+=====================  ======  ===========  ================  =========
+
+Every unknown flop at the trailers was of a listed register without a reset.
+The cycle counts equal those of the same rows in the RTL runs. The routed
+netlist has not been simulated.
+
+Equivalence Check
+-----------------
+
+``make eqcheck`` proves the netlist of ``make synth`` equal to the RTL, and a
+routed netlist when ``ROUTED`` names one. The flat netlist is too large for one
+proof, so a second synthesis keeps ten units in place with the ports of the
+text, each unit is proved against its RTL module with the units below it and
+the RAM macros as boxes, and the flat netlist is proved against the netlist by
+units. The RAM macros are compared at their pins. Only a proof passes. The
+steps and the settings of the jobs are given in the Tool Set-up document,
+section Equivalence Check.
+
+The figures measured by ``make eqcheck`` (12 minutes 39 seconds in all, units
+three at a time with one thread each) are listed below.
+
+=====================  =========  ============  ========
+Step                   Wall time  Compared      Result
+                                  points
+=====================  =========  ============  ========
+Synthesis by units     100 s      \-            Done
+kme_reuse              443 s      2,560         Proved
+kme_pred               255 s      490           Proved
+kme_search             255 s      15,991        Proved
+kme_window             99 s       11,084        Proved
+kme_results            59 s       430           Proved
+kme_sad_array          44 s       54            Proved
+kme_cur_buf            40 s       6,815         Proved
+kme_regs               30 s       1,396         Proved
+kme_fetch              22 s       2,383         Proved
+kme_job_ctrl           12 s       1,477         Proved
+kme_top                4 s        14,338        Proved
+Flat netlist           206 s      205,272       Proved
+Routed netlist         \-         \-            Not run
+=====================  =========  ============  ========
+
+The routed netlist was not available when these figures were taken, so its
+step has not run.
+
