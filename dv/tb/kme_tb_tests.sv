@@ -292,7 +292,6 @@ package kme_tb_tests_pkg;
         fail($sformatf("overflow: %0d trailers, expected 3", sb.trailers - trailers));
     endtask
 
-    // Abort in mid-frame, with a queued job, at completion, and when idle
     // One abort in mid-job, then a new job from an idle engine
     task test_abort_restart();
       kme_tb_job first;
@@ -314,6 +313,7 @@ package kme_tb_tests_pkg;
       if (after.status != ST_DONE) fail("abort_restart: the job after the abort did not finish");
     endtask
 
+    // Abort in mid-frame, with a queued job, at completion, and when idle
     task test_abort();
       kme_tb_job first;
       kme_tb_job queued;
