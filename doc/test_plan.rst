@@ -301,13 +301,14 @@ Equivalence Check
 -----------------
 
 ``make eqcheck`` proves the netlist of ``make synth`` equal to the RTL, and a
-routed netlist when ``ROUTED`` names one. The flat netlist is too large for one
-proof, so a second synthesis keeps ten units in place with the ports of the
-text, each unit is proved against its RTL module with the units below it and
-the RAM macros as boxes, and the flat netlist is proved against the netlist by
-units. The RAM macros are compared at their pins. Only a proof passes. The
-steps and the settings of the jobs are given in the Tool Set-up document,
-section Equivalence Check.
+routed netlist when ``ROUTED`` names one. One proof of the flat netlist against
+the RTL had no answer when it was stopped after 38 minutes. A second synthesis
+therefore keeps ten units in place with the ports of the text. Each unit is
+proved against its RTL module with the units below it and the RAM macros as
+boxes, and the flat netlist is proved against the netlist by units. The RAM
+macros are compared at their pins. Only a proof passes. The steps and the
+settings of the jobs are given in the Tool Set-up document, section
+Equivalence Check.
 
 The figures measured by ``make eqcheck`` (12 minutes 39 seconds in all, units
 three at a time with one thread each) are listed below.

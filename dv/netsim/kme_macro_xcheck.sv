@@ -14,8 +14,7 @@ module kme_macro_xcheck #(
 
   always @(negedge clk) begin
     if (kme_netsim_pkg::reset_seen) begin
-      if ($isunknown(ce_in))
-        kme_tb_pkg::fail($sformatf("%m: chip enable unknown after reset"));
+      if ($isunknown(ce_in)) kme_tb_pkg::fail($sformatf("%m: chip enable unknown after reset"));
       else if (ce_in && $isunknown({we_in, addr_in}))
         kme_tb_pkg::fail($sformatf("%m: enabled with we %b addr %b", we_in, addr_in));
     end

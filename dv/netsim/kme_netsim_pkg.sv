@@ -7,8 +7,8 @@ package kme_netsim_pkg;
   // State
   // ---------------------------------------------------------------------------
   event  flop_check;
-  bit    reset_seen  = 0;
-  int    flops_bound = 0;
+  bit    reset_seen    = 0;
+  int    flops_scanned = 0;
   string x_flops[$];
 
   // ---------------------------------------------------------------------------
@@ -20,11 +20,12 @@ package kme_netsim_pkg;
     string name = flop;
     int    stop;
 
-    for (int i = 0; i + 2 <= name.len(); i++)
+    for (int i = 0; i + 2 <= name.len(); i++) begin
       if (name.substr(i, i + 1) == "$_") begin
         name = name.substr(0, i - 1);
         break;
       end
+    end
 
     // Bit index
     stop = name.len() - 1;

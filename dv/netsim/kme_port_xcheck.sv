@@ -175,12 +175,12 @@ module kme_port_xcheck (
       end
     end
     $display("[netsim] flop check at %s: %0d flops, %0d unknown, %0d without reset let off, %0d allowed by the list, %0d not allowed",
-             moment, flops_bound, x_flops.size(), unreset, allowed, unexpected);
+             moment, flops_scanned, x_flops.size(), unreset, allowed, unexpected);
     foreach (by_pattern[pattern]) $display("[netsim]   allowed %6d  %s", by_pattern[pattern], pattern);
     foreach (by_register[register])
       $display("[netsim]   UNKNOWN %6d  %s", by_register[register], register);
     checks_done++;
-    if (flops_bound == 0) kme_tb_pkg::fail("no flop is scanned");
+    if (flops_scanned == 0) kme_tb_pkg::fail("no flop is scanned");
     if (unexpected != 0) kme_tb_pkg::fail($sformatf("%0d flops unknown at %s", unexpected, moment));
   endtask
 
