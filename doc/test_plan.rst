@@ -295,7 +295,10 @@ netsim_abort_restart   15,265  245 s        16,146, 14,794    Pass
 
 Every unknown flop at the trailers was of a listed register without a reset.
 The cycle counts equal those of the same rows in the RTL runs. The routed
-netlist has not been simulated.
+netlist has not been simulated. The netlist of the layout after clock tree
+synthesis (88,748 flops, written from the layout database without the tap,
+filler and decap cells) passed both scenarios in 345 s and 288 s with the same
+cycle counts and the same unknown flops.
 
 Equivalence Check
 -----------------
@@ -334,5 +337,7 @@ Routed netlist         \-         \-            Not run
 =====================  =========  ============  ========
 
 The routed netlist was not available when these figures were taken, so its
-step has not run.
+step has not run on it. With ``ROUTED`` naming the netlist of the layout after
+clock tree synthesis instead, every step was proved in 8 minutes 40 seconds,
+that netlist against the flat one in 83 s.
 
