@@ -3,12 +3,6 @@
 # eqcheck.sh : proves the netlists of the engine equal to the RTL
 # =============================================================================
 # Arguments: build folder, netlist of make synth, routed netlist (optional).
-#
-# The flat netlist is too large for one proof against the RTL, so the proof
-# goes in three steps. A second synthesis keeps the units below in place, with
-# the ports of the text, and each unit of it is proved against its RTL module
-# with the units below it and the RAM macros as boxes. The flat netlist is then
-# proved against that netlist, and a routed netlist against the flat one.
 set -euo pipefail
 build=$(realpath -m "${1:?build folder}")
 synth_netlist=${2:?netlist of make synth}
@@ -25,6 +19,8 @@ fi
 # -----------------------------------------------------------------------------
 # Units
 # -----------------------------------------------------------------------------
+# One proof of the flat netlist against the RTL gave no answer, so a second
+# synthesis keeps these units in place and each is proved on its own.
 top_units="kme_regs kme_job_ctrl kme_fetch kme_window kme_cur_buf kme_pred kme_results kme_search"
 search_units="kme_reuse kme_sad_array"
 tree="kme_top:${top_units// /,} kme_search:${search_units// /,}"
