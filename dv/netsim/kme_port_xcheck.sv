@@ -50,15 +50,14 @@ module kme_port_xcheck (
   import kme_netsim_pkg::*;
 
   string allowed_patterns[$];
-  string allowed_reasons[$];
-  int    checks_done   = 0;
-  bit    read_checked  = 0;
-  int    trailers      = 0;
+  int    checks_done      = 0;
+  bit    read_checked     = 0;
+  int    trailers         = 0;
 
   // ---------------------------------------------------------------------------
   // Allowed list
   // ---------------------------------------------------------------------------
-  // One line per register pattern, then the reason; '#' starts a comment.
+  // The first word of each line is a register pattern, the rest its reason.
   initial begin
     string path;
     string line;
@@ -72,7 +71,6 @@ module kme_port_xcheck (
         if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
         if ($sscanf(line, "%s", pattern) != 1) continue;
         allowed_patterns.push_back(pattern);
-        allowed_reasons.push_back(line.substr(pattern.len(), line.len() - 1));
       end
       $fclose(file);
     end
