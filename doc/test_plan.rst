@@ -282,15 +282,16 @@ unknown ones by register. A run without the scan at the first read burst or
 without one at a trailer fails.
 
 The figures measured by ``make netsim`` on the netlist of ``make synth``, with
-the two scenarios run in parallel on the shared machine, are listed below.
-Wall times include the build of about a minute.
+the two scenarios run in parallel (2 minutes 9 seconds in all), are listed
+below. Wall times include the build and depend on the load of the shared
+machine: an earlier run under a heavier load took 557 s and 245 s.
 
 =====================  ======  ===========  ================  =========
 Scenario               Cycles  Wall time    Unknown flops at  Result
                                             the trailers
 =====================  ======  ===========  ================  =========
-netsim_cif_noise       41,255  557 s        16,056            Pass
-netsim_abort_restart   15,265  245 s        16,146, 14,794    Pass
+netsim_cif_noise       41,255  126 s        16,056            Pass
+netsim_abort_restart   15,265  93 s         16,146, 14,794    Pass
 =====================  ======  ===========  ================  =========
 
 Every unknown flop at the trailers was of a listed register without a reset.
