@@ -281,6 +281,13 @@ Each scan reads all 88,796 flops of the synthesized netlist and prints the
 unknown ones by register. A run without the scan at the first read burst or
 without one at a trailer fails.
 
+Each check was seen to fail a run in which an unknown value was forced by a
+file added to the run by hand: on ``m_axi_rready``, on the chip enable of a
+current buffer macro and on one flop of ``u_regs.irq_enable_reg``. A flop that
+was forced on the read address path was caught at the port first. The scan at
+the trailers failed on 1,352 flops of ``u_job_ctrl.slot1_reg`` before that
+register was listed.
+
 The figures measured by ``make netsim`` on the netlist of ``make synth``, with
 the two scenarios run in parallel (2 minutes 9 seconds in all), are listed
 below. Wall times include the build and depend on the load of the shared
