@@ -322,7 +322,8 @@ settings of the jobs are given in the Tool Set-up document, section
 Equivalence Check.
 
 The figures measured by ``make eqcheck`` (12 minutes 39 seconds in all, units
-three at a time with one thread each) are listed below.
+three at a time with one thread each) are listed below. A later run under a
+lighter load of the shared machine took 6 minutes 23 seconds.
 
 =====================  =========  ============  ========
 Step                   Wall time  Compared      Result
