@@ -11,7 +11,8 @@ RTL_LIST   := rtl/kme.f
 UNIT_LIST  := $(sort $(wildcard dv/tests/unit_*.list))
 TOP_LIST   := dv/tests/top.list
 
-.PHONY: all check lint test test-unit test-top test-long test-verilator inputs model-test elab formal synth mutants clean
+.PHONY: all check lint test test-unit test-top test-long test-verilator inputs model-test elab formal synth \
+  eqcheck netsim mutants clean
 
 all: check
 
@@ -75,6 +76,25 @@ elab:
 
 synth:
 	bash tools/synth.sh $(BUILD)/synth
+
+# -----------------------------------------------------------------------------
+# Netlist checks, outside continuous integration
+# -----------------------------------------------------------------------------
+# The equivalence check proves the netlist of make synth equal to the RTL, and
+# the routed netlist too when ROUTED names it (Tool Set-up, section
+# Equivalence Check).
+ROUTED ?=
+
+eqcheck:
+	bash tools/eqcheck.sh $(BUILD)/eqcheck $(BUILD)/synth/kme_top.v $(ROUTED)
+
+# NETLIST names the netlist to simulate: that of make synth by default, or the
+# routed one. The scenarios run from unknown values with X checks.
+NETLIST ?= $(BUILD)/synth/kme_top.v
+
+netsim: inputs
+	python3 dv/netsim/run_netsim.py --netlist $(NETLIST) --build $(BUILD)/netsim/$(notdir $(basename $(NETLIST))) \
+	  --jobs $(if $(filter $(JOBS),1),1,2) $(if $(ONLY),--only $(ONLY))
 
 mutants:
 	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)

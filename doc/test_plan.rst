@@ -123,6 +123,8 @@ abort_submit               ABORT and SUBMIT in one write, strobes and
                            unaligned addresses
 abort_held                 Aborts held behind a done trailer or a drain, and
                            an error, each followed by a submit that must run
+abort_restart              Abort after 60 records of a 352x288 job, then a
+                           128x96 job from the idle engine
 pred_cif, pred_hd          Two references, spatial and co-located predictors
                            and the vector cost on each generator at 8 and
                            10 bits, with the output field of one job read in
@@ -248,7 +250,7 @@ long_largest_b64_10  64x64  10    2,321.6         103 s
 ===================  =====  ====  ==============  =========
 
 Formal Proofs
-=============
+======
 
 Each folder in ``dv/formal`` holds one SymbiYosys file, the wrapper that it
 proves and ``fault.txt``. ``make formal`` runs ``dv/formal/run_formal.py``,
@@ -345,3 +347,122 @@ The bound proof leaves two gaps. The 12-cycle grant of a neighborhood read is
 assumed, not proved, and the bound of 32x32 and 64x64 blocks is not proved.
 The simulator checks the bound (``a_search_bound``) for every search in every
 test that met the proof's conditions from dispatch to report.
+=======
+Netlist Tests
+=============
+
+The netlist runs and the equivalence check run outside continuous
+integration, by ``make netsim`` and ``make eqcheck``.
+
+Netlist Simulation
+------------------
+
+``make netsim`` runs the top-level testbench on a gate-level netlist, that of
+``make synth`` unless ``NETLIST`` names another, such as the routed netlist.
+The netlist runs with the kit's cell models without timing and with the
+project's RAM macro models, in four states from unknown values with no random
+start. Records and trailers are checked against the model as in the RTL runs.
+Both scenarios run jobs of MODE 0x01, so neither reads or writes the field. The
+bound checkers of ``rtl/sva`` do not run, because they read
+signals inside the units. The scenarios are listed below.
+
+=====================  ===================================================
+Scenario               Purpose
+=====================  ===================================================
+netsim_cif_noise       One bit-exact 352x288 noise job (cif, ``+pairs=1``,
+                       seed 13)
+netsim_abort_restart   Abort in mid-job, then a new job (abort_restart,
+                       seed 316)
+=====================  ===================================================
+
+The checks for unknown values are listed below. A scenario fails at the first
+check that finds one.
+
+- From the first rising edge with ``rst_n`` low, every valid, ready and
+  ``irq`` output is known at each falling edge, and so is the payload of
+  every valid (write data in the strobed bytes only).
+- From the same edge, the chip enable of each RAM macro is known, and so are
+  its write enable and address while it is enabled. The macro models take an
+  unknown enable as low and would hide it.
+- At the first read burst after reset, when the first job has started, every
+  flop of a register with a reset is known.
+- At every trailer, when a job has ended, every flop is known except
+  those of ``dv/netsim/x_allowed.txt``. The list holds only registers without a
+  reset that jobs of MODE 0x01 never load: the second reference window and its
+  band reader, the field path, the predictor storage, the second entry of the
+  job queue and the write buffer slots of the results store. A flop of a
+  register with a reset is never let off.
+
+Each scan reads all 88,796 flops of the synthesized netlist and prints the
+unknown ones by register. A run without the scan at the first read burst or
+without one at a trailer fails.
+
+Each check was seen to fail a run in which an unknown value was forced by a
+file added to the run by hand: on ``m_axi_rready``, on the chip enable of a
+current buffer macro and on one flop of ``u_regs.irq_enable_reg``. A flop that
+was forced on the read address path was caught at the port first. The scan at
+the trailers failed on 1,352 flops of ``u_job_ctrl.slot1_reg`` before that
+register was listed.
+
+The figures measured by ``make netsim`` on the netlist of ``make synth``, with
+the two scenarios run in parallel (2 minutes 9 seconds in all), are listed
+below. Wall times include the build and depend on the load of the shared
+machine: an earlier run under a heavier load took 557 s and 245 s.
+
+=====================  ======  ===========  ================  =========
+Scenario               Cycles  Wall time    Unknown flops at  Result
+                                            the trailers
+=====================  ======  ===========  ================  =========
+netsim_cif_noise       41,255  126 s        16,056            Pass
+netsim_abort_restart   15,265  93 s         16,146, 14,794    Pass
+=====================  ======  ===========  ================  =========
+
+Every unknown flop at the trailers was of a listed register without a reset.
+The cycle counts equal those of the same rows in the RTL runs. The routed
+netlist has not been simulated. The netlist of the layout after clock tree
+synthesis (88,748 flops, written from the layout database without the tap,
+filler and decap cells) passed both scenarios in 345 s and 288 s with the same
+cycle counts and the same unknown flops.
+
+Equivalence Check
+-----------------
+
+``make eqcheck`` proves the netlist of ``make synth`` equal to the RTL, and a
+routed netlist when ``ROUTED`` names one. One proof of the flat netlist against
+the RTL had no answer when it was stopped after 38 minutes. A second synthesis
+therefore keeps ten units in place with the ports of the text. Each unit is
+proved against its RTL module with the units below it and the RAM macros as
+boxes, and the flat netlist is proved against the netlist by units. The RAM
+macros are compared at their pins. Only a proof passes. The steps and the
+settings of the jobs are given in the Tool Set-up document, section
+Equivalence Check.
+
+The figures measured by ``make eqcheck`` (12 minutes 39 seconds in all, units
+three at a time with one thread each) are listed below. A later run under a
+lighter load of the shared machine took 6 minutes 23 seconds.
+
+=====================  =========  ============  ========
+Step                   Wall time  Compared      Result
+                                  points
+=====================  =========  ============  ========
+Synthesis by units     100 s      \-            Done
+kme_reuse              443 s      2,560         Proved
+kme_pred               255 s      490           Proved
+kme_search             255 s      15,991        Proved
+kme_window             99 s       11,084        Proved
+kme_results            59 s       430           Proved
+kme_sad_array          44 s       54            Proved
+kme_cur_buf            40 s       6,815         Proved
+kme_regs               30 s       1,396         Proved
+kme_fetch              22 s       2,383         Proved
+kme_job_ctrl           12 s       1,477         Proved
+kme_top                4 s        14,338        Proved
+Flat netlist           206 s      205,272       Proved
+Routed netlist         \-         \-            Not run
+=====================  =========  ============  ========
+
+The routed netlist was not available when these figures were taken, so its
+step has not run on it. With ``ROUTED`` naming the netlist of the layout after
+clock tree synthesis instead, every step was proved in 8 minutes 40 seconds,
+that netlist against the flat one in 83 s.
+
