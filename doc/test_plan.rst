@@ -250,7 +250,7 @@ long_largest_b64_10  64x64  10    2,321.6         103 s
 ===================  =====  ====  ==============  =========
 
 Formal Proofs
-======
+=============
 
 Each folder in ``dv/formal`` holds one SymbiYosys file, the wrapper that it
 proves and ``fault.txt``. ``make formal`` runs ``dv/formal/run_formal.py``,
@@ -281,7 +281,144 @@ Column guard, of the design document is proved as the properties below. Word
 ranges are compared as distances from their base modulo 512, as in the bound
 checker.
 
-========================  ================================================  =================
+========================  ================================================  ========================
+Wrapper property          Statement                                         Checker property
+========================  ================================================  ========================
+a_guard_span              hi - lo never exceeds 16                          a_guard_span
+a_guard_order             lo <= mid <= hi                                   a_guard_order
+a_land_room               At most four lands wait in the guard              a_land_room
+a_ram_low, a_ram_high     Every bank write goes to a word in [mid, hi)      a_ram_low, a_ram_high
+a_bank_low, a_bank_high   A bank read of a used word finds, as the last     a_bank_low, a_bank_high
+                          bank write of its ring column, the word and band
+                          that the read was granted for
+========================  ================================================  ========================
+
+The bank read property states that no read sees a column not yet written or
+already recycled. The wrapper follows one ring column, which the solver picks
+freely in the first cycle and then holds, so the proof covers all 16. For that
+column it keeps the word and band of the last bank write and the word of the
+last accepted write entry. A read fails the property when the last bank write
+of its column holds another word (w - 16 not yet overwritten, or w + 16
+already written) or a word of another band. A write to any row counts as a
+write of the column. The data of each row and the bank addressing are checked
+by the window unit test against its ring model, not by the proof.
+
+The window does not hold a read back. The read rule at the transfer is
+therefore the search controller's contract and is assumed, and the proof shows
+that a read granted on a resident word still finds that word in the banks one
+cycle later, after a release in the transfer cycle and any write that follows
+it.
+
+Assumptions
+~~~~~~~~~~~
+
+The assumptions are the contracts that the fetch engine and the search
+controller keep at the window's ports, as the Fetch Engine and Window Memory
+chapters of the design document give them. L is the end of the stripes whose
+land has been pulsed since the last restart, which the wrapper counts from the
+commands. The assumptions are listed below.
+
+===========================  ======================================================  =================
+Assumption                   Contract                                                Kept by
+===========================  ======================================================  =================
+Reset                        ``rst_n`` is low in the first cycle and free            Reset logic
+                             afterwards. ``job_clear`` is free in every cycle.
+m_restart_alone              A restart comes with no claim and no land, after        Fetch engine
+                             every claimed stripe has had its land (L = hi) and
+                             with no land held back (mid = hi).
+m_claim_room                 A claim comes only while hi - lo <= 12.                 Fetch engine
+m_land_claimed               A land is for a claimed stripe (L + 4 <= hi).           Fetch engine
+m_land_filled                A land comes in or after the cycle in which the last    Fetch engine
+                             write of its stripe was accepted. For the followed
+                             column, the last accepted write of the column holds
+                             the stripe's word.
+m_write_fields               A write entry has an even word, a row count of at       Fetch engine
+                             least 1 and at least one word enabled.
+m_write_low, m_write_high    Every word of a write entry lies in [L, hi), a          Fetch engine
+                             claimed stripe that has not had its land.
+m_release_range              A release word lies in [lo, mid].                       Search controller
+m_read_low, m_read_high      A read transfer uses only words in [lo, mid).           Search controller
+===========================  ======================================================  =================
+
+The simulator checks these contracts in every test through ``a_restart_alone``,
+``a_restart_landed``, ``a_claim_room``, ``a_land_claimed``, ``a_land_filled``,
+``a_write_fields``, ``a_accept_open_low``, ``a_accept_open_high``,
+``a_release_range``, ``a_read_low`` and ``a_read_high`` of ``kme_window_sva``.
+There ``a_land_filled`` checks every word of the landing stripe, not only the
+followed column. Commands in the cycle of ``job_clear`` and of a restart are
+left free except as stated, because the guard ignores them.
+
+Engine, Depth and Sizes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The proof uses SymbiYosys in prove mode with the smtbmc engine and Bitwuzla, at
+depth 6. The base case checks every property in the first 6 cycles from
+reset (steps 0 to 5). The induction succeeds with the properties assumed in
+steps 4 and 5 and checked in step 6, an induction length of 2, so the proof is
+unbounded. The induction needs the invariants below, which are proved as
+assertions of the same run.
+
+* The FIFO level is at most 8 and the write pointer equals the read pointer
+  plus the level.
+* L = mid + 4 x (pending lands), and lo <= mid <= L <= hi.
+* The entries that each pending land waits for number at most the FIFO level
+  and do not decrease from the oldest land to the newest.
+* Every held entry has an even word and at least one word enabled, and its
+  words lie in [mid + 4n, hi), where n is the number of pending lands that
+  were pulsed before the entry was accepted.
+* A held entry of the followed column holds the last word accepted for the
+  column. That word is held in the FIFO or is the last bank write of the
+  column, in the current band.
+* A word of the followed column in [mid, L) is the last word accepted for the
+  column, and a word in [lo, mid) is its last bank write, in the current band.
+
+The window has no size parameter. The ring of 16 words by 128 rows, the FIFO
+depth of 8, the four pending lands, the 9-bit word index and the 6-bit band
+are local parameters and shared defines, so the proof runs at the full size.
+No property reads the bank data, so Yosys drops the bank storage, the aligner
+and the write data from the proof model as unused logic. The guard, the
+landing FIFO with its word, enable and count fields, and the read request
+registers remain at full width.
+
+A cover task of the same file shows that the assumptions leave the relevant
+traffic possible. From reset, within 14 cycles, it reaches a bank read of the
+followed column (step 7), a read of that column after the ring has reused it
+with a later word in the same band (step 12), two lands held back while writes
+wait (step 5) and a full landing FIFO (step 11).
+
+Planted Fault
+~~~~~~~~~~~~~
+
+The planted fault is a deliberate test bug, applied by the runner to a copy of
+``rtl`` and never to the product. It is described below.
+
+===========================  ===================================================
+Item                         Value
+===========================  ===================================================
+Fault                        A land takes effect while the last FIFO entry
+                             ahead of it still waits
+Change                       ``land_left_reg[0] <= 1`` for ``land_left_reg[0]
+                             == 0`` in ``land_done`` of ``kme_window_guard``
+Found by                     ``a_ram_high`` and the FIFO entry invariant, at
+                             step 5 of the base case
+===========================  ===================================================
+
+Run Time
+~~~~~~~~
+
+The times of one run of ``make formal JOBS=2`` on an 8-core machine shared
+with other work are listed below. They vary with the load, and the prove task
+took up to 107 s in other runs.
+
+==============================  ==========  ==========
+Run                             Result      Wall time
+==============================  ==========  ==========
+ring_hazard, prove task         proved      64 s
+ring_hazard, cover task         reached     67 s
+ring_hazard, planted fault      found       7 s
+Whole ``make formal``                       72 s
+==============================  ==========  ==========
+
 Search Proofs
 -------------
 
@@ -347,7 +484,7 @@ The bound proof leaves two gaps. The 12-cycle grant of a neighborhood read is
 assumed, not proved, and the bound of 32x32 and 64x64 blocks is not proved.
 The simulator checks the bound (``a_search_bound``) for every search in every
 test that met the proof's conditions from dispatch to report.
-=======
+
 Netlist Tests
 =============
 
