@@ -77,6 +77,7 @@ typedef struct {
     int flags;
     int pmvx;
     int pmvy;
+    int predictors;
 } record_t;
 
 typedef struct {
@@ -515,6 +516,10 @@ static void search_block(const search_t *s, const int predictors[][2],
  */
 enum { PRED_LEFT, PRED_ABOVE, PRED_ARIGHT, PRED_COLOC, PRED_N };
 
+/* Predictor states of a record, two bits each from left up */
+enum { PRED_USED, PRED_UNAVAILABLE, PRED_OUTSIDE, PRED_REPEAT };
+#define PRED_NEIGHBOR_SHIFT 8
+
 /* Final vectors of one reference, one entry per block */
 typedef struct {
     int *mv;
@@ -642,6 +647,7 @@ int kme_model_run(int block, int two_ref, int rx, int ry, int cap, int early,
         int       predictors[PRED_N][2];
         int       predictor_count = 0;
         int       neighbor[3][2] = { {0, 0}, {0, 0}, {0, 0} };
+        int       states = 0;
         int       k, j;
         point_t   best;
         int       flags;
@@ -673,6 +679,10 @@ int kme_model_run(int block, int two_ref, int rx, int ry, int cap, int early,
             for (j = 0; j < k; j++)
                 repeat |= usable[j] && candidate[j][0] == candidate[k][0] &&
                           candidate[j][1] == candidate[k][1];
+            states |= (!usable[k] ? PRED_UNAVAILABLE :
+                       repeat ? PRED_REPEAT :
+                       abs(candidate[k][0]) > rx || abs(candidate[k][1]) > ry ?
+                       PRED_OUTSIDE : PRED_USED) << (2 * k);
             if (!usable[k] || repeat)
                 continue;
             predictors[predictor_count][0] = candidate[k][0];
@@ -710,6 +720,8 @@ int kme_model_run(int block, int two_ref, int rx, int ry, int cap, int early,
         record->flags = flags;
         record->pmvx = s.pmvx;
         record->pmvy = s.pmvy;
+        record->predictors = states | (usable[PRED_LEFT] + usable[PRED_ABOVE] +
+                                       usable[PRED_ARIGHT]) << PRED_NEIGHBOR_SHIFT;
     }
 
     for (ref = 0; ref < 2; ref++) {
@@ -798,6 +810,13 @@ void kme_model_record(int index, int *w0, int *w1, int *w2, int *w3)
     *w1 = (int)(int32_t)beat[1];
     *w2 = (int)(int32_t)beat[2];
     *w3 = (int)(int32_t)beat[3];
+}
+
+int kme_model_predictors(int index)
+{
+    if (!last_job.valid || index < 0 || index >= last_job.count)
+        return -1;
+    return last_job.records[index].predictors;
 }
 
 /* -----------------------------------------------------------------------------

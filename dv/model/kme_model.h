@@ -59,6 +59,13 @@ int kme_model_field_out(int ux, int uy, int ref, int comp);
 /* Expected stream beat of record 'index', bits 31:0 in w0 up to 127:96 in w3. */
 void kme_model_record(int index, int *w0, int *w1, int *w2, int *w3);
 
+/* Predictor round of record 'index' as the model saw it. Bits 1:0, 3:2,
+ * 5:4 and 7:6 give left, above, above-right and co-located as 0 evaluated,
+ * 1 unavailable, 2 outside the window or 3 left out as zero or a repeat.
+ * Bits 9:8 count the available spatial neighbors behind pmv. Returns -1
+ * when there is no such record. */
+int kme_model_predictors(int index);
+
 /* Direct computations at one point, independent of the search. */
 int kme_model_direct_sad(int ref, int bx, int by, int size, int px, int py);
 int kme_model_direct_cost(int ref, int bx, int by, int size, int px, int py,

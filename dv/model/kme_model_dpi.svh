@@ -40,6 +40,7 @@ import "DPI-C" function int  kme_model_run(input int block, input int two_ref,
 import "DPI-C" function void kme_model_record(input int index, output int w0,
                                               output int w1, output int w2,
                                               output int w3);
+import "DPI-C" function int  kme_model_predictors(input int index);
 import "DPI-C" function int  kme_model_field_out(input int ux, input int uy,
                                                  input int ref_index,
                                                  input int comp);

@@ -719,6 +719,27 @@ static void check_records(const char *name, int first, const want_t *want,
     check(name, !bad, "%s", detail);
 }
 
+/* Left, above, above-right and co-located from bit 0 up, two bits each:
+ * 0 evaluated, 1 unavailable, 2 outside the window, 3 zero or repeat. Bits
+ * 9:8 count the available spatial neighbors. */
+static const int states_used[6] = {0x015, 0x114, 0x201, 0x210, 0x114, 0x290};
+static const int states_zero[6] = {0x0D5, 0x1D7, 0x2FD, 0x2DF, 0x1D7, 0x2DF};
+
+static void check_states(const char *name, const int *want, int count)
+{
+    char detail[80] = "";
+    int  bad = count != 6 || kme_model_predictors(6) != -1;
+    int  k;
+
+    for (k = 0; k < 6 && !bad; k++) {
+        bad = kme_model_predictors(k) != want[k];
+        if (bad)
+            snprintf(detail, sizeof detail, "record %d: %03x, want %03x", k,
+                     kme_model_predictors(k), want[k]);
+    }
+    check(name, !bad, "%s", detail);
+}
+
 /* 96x64 in 32x32 blocks: B0 (0,0), B1 (32,0), B2 (0,32), B3 (32,32) in the
  * first CTU, then B4 (64,0) and B5 (64,32). With T[i] = 1000 - i the cost is
  * 2000 minus the distance from pmv, so the farthest predictor wins. */
@@ -776,6 +797,15 @@ static void test_availability(void)
     count = kme_model_run(2, 0, 32, 32, 16, EARLY_ALL, 0, 1, 0);
     check_records("predictors: co-located alone, SPATIAL clear", 0, alone, 6,
                   count, 6);
+
+    /* Predictor states, traced by hand from the rules of the search */
+    count = kme_model_run(2, 0, 32, 32, 16, EARLY_ALL, 1, 1, 0);
+    check_states("predictor states: availability and window", states_used,
+                 count);
+    kme_model_clear_field();
+    count = kme_model_run(2, 0, 32, 32, 16, EARLY_ALL, 1, 1, 0);
+    check_states("predictor states: zero field, all repeats", states_zero,
+                 count);
 }
 
 /* Equal costs go to the earlier predictor of the round. */

@@ -135,6 +135,7 @@ package kme_tb_pkg;
 
     // Expectation
     bit [127:0]      records[$];
+    int              predictors[$];
     int              blocks_x[$];
     int              blocks_y[$];
     int              blocks_ref[$];
@@ -286,9 +287,11 @@ package kme_tb_pkg;
     if (count < 0)
       fail($sformatf("model refused %s", job.describe()));
     job.records.delete();
+    job.predictors.delete();
     for (int i = 0; i < count; i++) begin
       kme_model_record(i, w0, w1, w2, w3);
       job.records.push_back({w3, w2, w1, w0});
+      job.predictors.push_back(kme_model_predictors(i));
     end
     if (job.keep_stats) job.exhaustive_mean = kme_model_exhaustive_mean_cost();
 
