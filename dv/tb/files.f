@@ -9,4 +9,5 @@ dv/tb/kme_tb_axi_mem.sv
 dv/tb/kme_tb_stream.sv
 dv/tb/kme_tb_env.sv
 dv/tb/kme_tb_tests.sv
+dv/tb/kme_tb_cover.sv
 dv/tb/tb_top.sv

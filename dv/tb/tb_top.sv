@@ -21,6 +21,14 @@ module tb_top;
   kme_tb_axi_mem mem  (.clk(clk), .rst_n(rst_n));
   kme_tb_stream  sink (.clk(clk), .rst_n(rst_n));
 
+  kme_tb_cover cover_points (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .axil (axil),
+      .mem  (mem),
+      .sink (sink)
+  );
+
   assign rst_n   = ctl.rst_n;
   assign ctl.irq = irq;
 
@@ -41,6 +49,7 @@ module tb_top;
     tests = new(ctl, axil, sink);
     mem.attach(tests.memory);
     sink.attach(tests.sb);
+    cover_points.attach(tests);
     tests.run();
     $display("TEST PASSED");
     $finish;
