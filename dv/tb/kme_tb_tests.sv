@@ -2431,6 +2431,74 @@ package kme_tb_tests_pkg;
     endtask
 
     // -------------------------------------------------------------------------
+    // Abort with a field write open, SLVERR with records stalled
+    // -------------------------------------------------------------------------
+    // Slow write responses hold each field write open for hundreds of cycles,
+    // so the abort lands while one is in flight. A sink that is almost never
+    // ready keeps records waiting when the failing read returns.
+    task test_stop_phase();
+      kme_tb_job base;
+      kme_tb_job clean;
+      int        writes[3]  = '{1, 6, 20};
+      int        records[2] = '{2, 40};
+      int        ready_pct  = sink.ready_pct;
+      int        wlat_min   = memory.wlat_min;
+      int        wlat_max   = memory.wlat_max;
+
+      base = new_job("stop_phase", 200, 136);
+      use_synth(base, KME_SYN_NOISE, 1301, 1302);
+      use_features(base, two_ref, 1, 0, 1);
+      prepare(base);
+
+      // Abort at the first, sixth and twentieth field write
+      memory.wlat_min = 200;
+      memory.wlat_max = 400;
+      foreach (writes[i]) begin
+        kme_tb_job       job;
+        longint unsigned first = memory.writes;
+
+        job = clone_job(base, $sformatf("stop_phase_abort_write_%0d", writes[i]));
+        job.allowed = ALLOW_ABORTED | ALLOW_DONE;
+        write_job(job, 0, 1);
+        submit(job);
+        while (job.status < 0 && (memory.writes - first < writes[i] || memory.writes_open == 0))
+          tick();
+        if (job.status >= 0)
+          fail($sformatf("stop_phase: the job ended before field write %0d", writes[i]));
+        abort(0);
+        check_end($sformatf("abort at field write %0d", writes[i]), IRQ_ABORTED);
+        note($sformatf("abort at field write %0d: %s with %0d of %0d records", writes[i],
+                       status_name(job.status), job.count, job.records.size()));
+      end
+      memory.wlat_min = wlat_min;
+      memory.wlat_max = wlat_max;
+
+      // SLVERR on the next burst once records wait on the stream
+      foreach (records[i]) begin
+        kme_tb_job job;
+
+        job = clone_job(base, $sformatf("stop_phase_slverr_stalled_%0d", records[i]));
+        job.allowed = ALLOW_ERROR;
+        write_job(job, 0, 1);
+        submit(job);
+        wait_records(job, records[i]);
+        sink.ready_pct = 3;
+        while (job.status < 0 && !(sink.tvalid === 1 && sink.tready !== 1)) tick();
+        memory.arm_read_error(1, -1);
+        wait_jobs();
+        sink.ready_pct = ready_pct;
+        if (!memory.slverr_sent) fail("stop_phase: no read followed the stalled record");
+        memory.slverr_burst = 0;
+        check_end($sformatf("SLVERR after %0d records with the stream stalled", records[i]));
+        note($sformatf("SLVERR after %0d records with the stream stalled: %0d of %0d records",
+                       records[i], job.count, job.records.size()));
+      end
+
+      clean = clone_job(base, "stop_phase_clean");
+      run_checked(clean, "clean job after the stops");
+    endtask
+
+    // -------------------------------------------------------------------------
     // Main
     // -------------------------------------------------------------------------
     task run();
@@ -2488,6 +2556,7 @@ package kme_tb_tests_pkg;
         "sweep":        test_sweep();
         "shadow":       test_shadow();
         "largest":      test_largest();
+        "stop_phase":   test_stop_phase();
         default:        fail($sformatf("unknown test '%s'", test_name));
       endcase
 
