@@ -108,12 +108,15 @@ def main():
 
     width = max(len(name) for name, _, _ in rows)
     if args.rst:
-        rule = f'{"=" * width}  {"=" * 10}  {"=" * 7}'
+        groups = [name.split('.', 1) for name, _, _ in rows]
+        group_width = max(len('Covergroup'), max(len(group) for group, _ in groups))
+        bin_width = max(len(rest) for _, rest in groups)
+        rule = f'{"=" * group_width}  {"=" * bin_width}  {"=" * 10}  {"=" * 7}'
         print(rule)
-        print(f'{"Bin":{width}s}  {"Hits":>10s}  State')
+        print(f'{"Covergroup":{group_width}s}  {"Bin":{bin_width}s}  {"Hits":>10s}  State')
         print(rule)
-        for name, hits, state in rows:
-            print(f'{name:{width}s}  {hits:10d}  {state}')
+        for (group, rest), (_, hits, state) in zip(groups, rows):
+            print(f'{group:{group_width}s}  {rest:{bin_width}s}  {hits:10d}  {state}')
         print(rule)
     else:
         for name, hits, state in rows:
