@@ -159,6 +159,9 @@ sweep                      Random parameter sets on fixed seeds at widths 64
 shadow                     Every parameter register and the cost table
                            rewritten while one job runs and another waits,
                            each job checked with its own parameters
+stop_phase                 Aborts while a field write is open and SLVERR
+                           while records wait on a stalled stream, with one
+                           and two references
 largest                    One 4096x2304 job on synthetic pictures, run by
                            ``make test-long``
 =========================  ==================================================
@@ -229,3 +232,205 @@ long_largest_b16_10  16x16  10    2,332.5         114 s
 long_largest_b32_8   32x32  8     2,201.4         97 s
 long_largest_b64_10  64x64  10    2,321.6         103 s
 ===================  =====  ====  ==============  =========
+
+Functional Cover Points
+=======================
+
+Covergroups in ``dv/tb/kme_tb_cover.sv`` watch the top-level testbench from
+beside the design. They sample the job descriptions of the scoreboard when each
+trailer is accepted, the writes to ``CTRL`` on the register port, the error
+responses of the memory model and the handshakes of the stream sink. The
+predictor states of each record come from the reference model, which reports
+for every search whether each predictor was evaluated, unavailable, left out
+as zero or a repeat, or skipped outside the window. An unavailable predictor
+counts as unavailable whatever its value, and a repeat is not checked against
+the window. The covergroups use plain coverpoints and crosses only, and their counts are read
+from the coverage file that the Verilator build of the testbench writes, since
+that build does not report them through ``get_coverage()``.
+
+The covergroups and the events that sample them are listed below.
+
+==========  ===========================================  ========================
+Covergroup  Sampled                                      Bins
+==========  ===========================================  ========================
+cg_job      Each done job                                Block size x references
+                                                         x bit depth
+cg_flags    Each record sent, at the job's trailer       Cap, edge and early
+                                                         flags x block size
+cg_pred     Each record sent, at the job's trailer       Left, above, above-right
+                                                         and co-located, each
+                                                         evaluated, unavailable,
+                                                         outside the window or
+                                                         zero or a repeat
+cg_pmv      Each record sent of a job with SPATIAL set   Spatial neighbors
+                                                         available, 0 to 3
+cg_queue    Each ``CTRL`` write with SUBMIT              Jobs waiting, 0 to 2
+cg_stop     Each abort or error that stops a job         Abort or error x phase
+cg_slverr   First non-OKAY response of each job          Reference 0, reference
+                                                         1, current picture,
+                                                         field read, field write
+cg_stall    Each stream beat accepted                    Cycles stalled 0, 1, 2
+                                                         to 15, 16 or more
+cg_ctu      Each done job, once per kind it contains     Full, right edge, bottom
+                                                         edge, corner
+cg_window   Each done job                                RX 8, 9 to 63 and 64,
+                                                         RY 8, 9 to 31 and 32
+cg_cap      Each done job                                CAP 1, 2 to 31 and 32
+==========  ===========================================  ========================
+
+The queue depth is the number of accepted jobs behind the running one in the
+scoreboard when the ``CTRL`` write completes on the register port, not
+counting the job that the submit adds. A depth of 2 is a submit that
+overflows.
+
+The phase of a stop is taken in the cycle that the ``CTRL`` write with ABORT
+completes, or that the first non-OKAY R or B response of the running job is
+accepted. The first rule below that holds gives the phase.
+
+======  ====================================================================
+Phase   Rule
+======  ====================================================================
+write   A field write of the job is open between its AW or W and its B
+        response, or the failing response is a B response
+drain   A record is offered on the stream and ``m_axis_tready`` is low
+fetch   No record of the job has been sent
+search  Any other case
+======  ====================================================================
+
+Only the first stop of a job counts. An abort of a job that has sent every
+record is part of its completion and takes no bin, and so does an abort while
+no job runs.
+
+``dv/coverage/cover_report.py`` reads one or more coverage files, or their
+merge, and lists every bin of these covergroups with its hits. It exits
+non-zero when a bin is neither hit nor named with its reason in
+``dv/coverage/cover_waivers.txt``, when a waiver names no bin, or when a file
+cannot be read in full. It takes the merged coverage file of the top-level
+list as its argument.
+
+.. code-block:: sh
+
+   python3 dv/coverage/cover_report.py MERGED_TOP.dat
+
+Each bin must be hit or waived. The three outside bins of the spatial
+predictors are waived, because a spatial predictor is the final vector of a
+neighboring block of the same job, which the search keeps inside the same
+window. ``cover_waivers.txt`` gives the reason of each waiver on its own line.
+
+The hits below were read by the report script from the merged coverage file of
+the top-level list. Each row ran once on its seed and plusargs in the
+Verilator build that ``make test-verilator`` makes, with ``--coverage-user``
+added, and the files were merged by ``verilator_coverage --write``. No make
+target ran this measurement. ``top_quality_pan``, a listed known issue, stops
+on its quality check before it writes a coverage file, so its samples are
+missing. The record bins count records, the job, window, CAP and CTU bins
+count done jobs, and the stall bins count stream beats.
+
+The bins and their hits are listed below.
+
+==========  ====================================  ==========  =======
+Covergroup  Bin                                         Hits  State
+==========  ====================================  ==========  =======
+cg_cap      cp_cap.min                                    28  hit
+cg_cap      cp_cap.mid                                   661  hit
+cg_cap      cp_cap.max                                   125  hit
+cg_ctu      cp_kind.full                                 814  hit
+cg_ctu      cp_kind.right                                649  hit
+cg_ctu      cp_kind.bottom                               579  hit
+cg_ctu      cp_kind.corner                               523  hit
+cg_flags    cp_block.b8                               297616  hit
+cg_flags    cp_block.b16                              207913  hit
+cg_flags    cp_block.b32                                8288  hit
+cg_flags    cp_block.b64                                2283  hit
+cg_flags    cp_cap.set                                 26206  hit
+cg_flags    cp_edge.set                                58301  hit
+cg_flags    cp_early.set                               12830  hit
+cg_flags    x_cap_block.b16_x_set                      18352  hit
+cg_flags    x_cap_block.b32_x_set                        938  hit
+cg_flags    x_cap_block.b64_x_set                        261  hit
+cg_flags    x_cap_block.b8_x_set                        6655  hit
+cg_flags    x_edge_block.b16_x_set                     29848  hit
+cg_flags    x_edge_block.b32_x_set                      1634  hit
+cg_flags    x_edge_block.b64_x_set                       429  hit
+cg_flags    x_edge_block.b8_x_set                      26390  hit
+cg_flags    x_early_block.b16_x_set                     5715  hit
+cg_flags    x_early_block.b32_x_set                      558  hit
+cg_flags    x_early_block.b64_x_set                      231  hit
+cg_flags    x_early_block.b8_x_set                      6326  hit
+cg_job      cp_block.b8                                   50  hit
+cg_job      cp_block.b16                                 671  hit
+cg_job      cp_block.b32                                  48  hit
+cg_job      cp_block.b64                                  45  hit
+cg_job      cp_refs.one                                  514  hit
+cg_job      cp_refs.two                                  300  hit
+cg_job      cp_depth.eight                               721  hit
+cg_job      cp_depth.ten                                  93  hit
+cg_job      x_block_refs_depth.b16_x_one_x_eight         456  hit
+cg_job      x_block_refs_depth.b16_x_one_x_ten            15  hit
+cg_job      x_block_refs_depth.b16_x_two_x_eight         170  hit
+cg_job      x_block_refs_depth.b16_x_two_x_ten            30  hit
+cg_job      x_block_refs_depth.b32_x_one_x_eight           7  hit
+cg_job      x_block_refs_depth.b32_x_one_x_ten             6  hit
+cg_job      x_block_refs_depth.b32_x_two_x_eight          21  hit
+cg_job      x_block_refs_depth.b32_x_two_x_ten            14  hit
+cg_job      x_block_refs_depth.b64_x_one_x_eight          12  hit
+cg_job      x_block_refs_depth.b64_x_one_x_ten             2  hit
+cg_job      x_block_refs_depth.b64_x_two_x_eight          19  hit
+cg_job      x_block_refs_depth.b64_x_two_x_ten            12  hit
+cg_job      x_block_refs_depth.b8_x_one_x_eight           13  hit
+cg_job      x_block_refs_depth.b8_x_one_x_ten              3  hit
+cg_job      x_block_refs_depth.b8_x_two_x_eight           23  hit
+cg_job      x_block_refs_depth.b8_x_two_x_ten             11  hit
+cg_pmv      cp_neighbors.none                            367  hit
+cg_pmv      cp_neighbors.one                           16343  hit
+cg_pmv      cp_neighbors.two                           61546  hit
+cg_pmv      cp_neighbors.three                        330663  hit
+cg_pred     cp_left.used                              327811  hit
+cg_pred     cp_left.unavailable                       112316  hit
+cg_pred     cp_left.outside                                0  waived
+cg_pred     cp_left.repeat_zero                        75973  hit
+cg_pred     cp_above.used                             208550  hit
+cg_pred     cp_above.unavailable                      123891  hit
+cg_pred     cp_above.outside                               0  waived
+cg_pred     cp_above.repeat_zero                      183659  hit
+cg_pred     cp_above_right.used                       157989  hit
+cg_pred     cp_above_right.unavailable                180669  hit
+cg_pred     cp_above_right.outside                         0  waived
+cg_pred     cp_above_right.repeat_zero                177442  hit
+cg_pred     cp_coloc.used                             355673  hit
+cg_pred     cp_coloc.unavailable                      111346  hit
+cg_pred     cp_coloc.outside                           29471  hit
+cg_pred     cp_coloc.repeat_zero                       19610  hit
+cg_queue    cp_depth.empty                               683  hit
+cg_queue    cp_depth.one                                 389  hit
+cg_queue    cp_depth.full                                 24  hit
+cg_slverr   cp_source.ref0                                13  hit
+cg_slverr   cp_source.ref1                                 4  hit
+cg_slverr   cp_source.cur                                 10  hit
+cg_slverr   cp_source.field_read                           2  hit
+cg_slverr   cp_source.field_write                          3  hit
+cg_stall    cp_cycles.none                            433533  hit
+cg_stall    cp_cycles.one                              52271  hit
+cg_stall    cp_cycles.short_run                        29138  hit
+cg_stall    cp_cycles.long_run                          2371  hit
+cg_stop     cp_kind.abort                                 93  hit
+cg_stop     cp_kind.error                                 25  hit
+cg_stop     cp_phase.fetch                                54  hit
+cg_stop     cp_phase.search                               39  hit
+cg_stop     cp_phase.drain                                17  hit
+cg_stop     cp_phase.write                                 8  hit
+cg_stop     x_kind_phase.abort_x_drain                    14  hit
+cg_stop     x_kind_phase.abort_x_fetch                    44  hit
+cg_stop     x_kind_phase.abort_x_search                   29  hit
+cg_stop     x_kind_phase.abort_x_write                     6  hit
+cg_stop     x_kind_phase.error_x_drain                     3  hit
+cg_stop     x_kind_phase.error_x_fetch                    10  hit
+cg_stop     x_kind_phase.error_x_search                   10  hit
+cg_stop     x_kind_phase.error_x_write                     2  hit
+cg_window   cp_rx.min                                     25  hit
+cg_window   cp_rx.mid                                    335  hit
+cg_window   cp_rx.max                                    454  hit
+cg_window   cp_ry.min                                     47  hit
+cg_window   cp_ry.mid                                    288  hit
+cg_window   cp_ry.max                                    479  hit
+==========  ====================================  ==========  =======
