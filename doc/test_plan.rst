@@ -244,9 +244,10 @@ predictor states of each record come from the reference model, which reports
 for every search whether each predictor was evaluated, unavailable, left out
 as zero or a repeat, or skipped outside the window. An unavailable predictor
 counts as unavailable whatever its value, and a repeat is not checked against
-the window. The covergroups use plain coverpoints and crosses only, and their counts are read
-from the coverage file that the Verilator build of the testbench writes, since
-that build does not report them through ``get_coverage()``.
+the window. The covergroups use plain coverpoints and crosses only, and their
+counts are read from the coverage file that the Verilator build of the
+testbench writes, since that build does not report them through
+``get_coverage()``.
 
 The covergroups and the events that sample them are listed below.
 
@@ -312,8 +313,7 @@ list as its argument.
 
    python3 dv/coverage/cover_report.py MERGED_TOP.dat
 
-Each bin must be hit or waived. The three outside bins of the spatial
-predictors are waived, because a spatial predictor is the final vector of a
+The three outside bins of the spatial predictors are waived, because a spatial predictor is the final vector of a
 neighboring block of the same job, which the search keeps inside the same
 window. ``cover_waivers.txt`` gives the reason of each waiver on its own line.
 
