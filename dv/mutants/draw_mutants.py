@@ -7,6 +7,9 @@
 The draw is made once. Later draws only add rows, so the script refuses to
 overwrite rows that exist and appends new ones with the next free numbers.
 Half of the lines are drawn from control logic and half from the datapath.
+With --files and --per-file, each named file is topped up to that many live
+rows, and the control share is spread over the files so that the whole draw
+stays half control where the files have the lines for it.
 """
 import argparse
 import csv
@@ -38,7 +41,12 @@ CONTROL_WORDS = re.compile(
     r'valid|ready|state|count|full|empty|done|stop|clear|release|claim|land|'
     r'busy|idle|flag|first|last|pointer|level|pending|grant|select|start')
 
-# First test to run against a mutant of each unit
+# First test to run against a mutant of each unit, and of files whose unit
+# test does not build them
+TEST_OF_FILE = {
+    'kme_ram_sp': 'unit_window_ram_sp',
+}
+
 TEST_OF = {
     'regs': 'unit_regs', 'job_ctrl': 'unit_job_ctrl', 'fetch': 'fetch_two_ref',
     'fetch_field': 'fetch_fields', 'window': 'unit_window', 'cur_buf': 'unit_cur_buf',
@@ -61,6 +69,11 @@ def unit_of(path):
         if name.startswith(prefix):
             return unit
     return None
+
+
+def test_of(path):
+    name = os.path.basename(path)[:-len('.v')]
+    return TEST_OF_FILE.get(name, TEST_OF[unit_of(path)])
 
 
 def candidate_lines(rtl_dir):
@@ -113,6 +126,43 @@ def shuf(entries, count, seed):
     finally:
         os.remove(random_file)
     return [line for line in result.stdout.splitlines() if line]
+
+
+def split_by_file(control, data, rows, files, per_file):
+    """Control and data counts per named file that top each up to per_file rows.
+
+    A file lacking control lines takes data lines instead and the other way
+    round. Control draws then move to the files that have data to spare
+    until the whole draw is half control or no file can move further.
+    """
+    live = {}
+    for row in rows:
+        if not row['result'].startswith('retired'):
+            live[row['file']] = live.get(row['file'], 0) + 1
+    plan = {}
+    for path in files:
+        have_control = sum(entry.startswith(path + ':') for entry in control)
+        have_data = sum(entry.startswith(path + ':') for entry in data)
+        wanted = min(max(per_file - live.get(path, 0), 0), have_control + have_data)
+        low = max(wanted - have_data, 0)
+        high = min(wanted, have_control)
+        plan[path] = dict(wanted=wanted, low=low, high=high, control=max(low, min(wanted // 2, high)))
+    target = sum(part['wanted'] for part in plan.values()) // 2
+    while sum(part['control'] for part in plan.values()) < target:
+        open_files = [path for path, part in plan.items() if part['control'] < part['high']]
+        if not open_files:
+            break
+        path = max(open_files, key=lambda name: (plan[name]['wanted'] - 2 * plan[name]['control'],
+                                                 -files.index(name)))
+        plan[path]['control'] += 1
+    while sum(part['control'] for part in plan.values()) > target:
+        open_files = [path for path, part in plan.items() if part['control'] > part['low']]
+        if not open_files:
+            break
+        path = max(open_files, key=lambda name: (2 * plan[name]['control'] - plan[name]['wanted'],
+                                                 -files.index(name)))
+        plan[path]['control'] -= 1
+    return {path: (part['control'], part['wanted'] - part['control']) for path, part in plan.items()}
 
 
 def mutate(text):
@@ -175,6 +225,9 @@ def main():
     parser.add_argument('--count', type=int, default=30)
     parser.add_argument('--seed', default='kme-mutants-1')
     parser.add_argument('--since', help='draw only from lines added since this commit')
+    parser.add_argument('--files', nargs='+', help='draw only from these RTL files')
+    parser.add_argument('--per-file', type=int,
+                        help='with --files, top each file up to this many live rows')
     parser.add_argument('--relocate', action='store_true',
                         help='only follow moved lines and drop rows whose line is gone')
     args = parser.parse_args()
@@ -199,9 +252,25 @@ def main():
         data = [entry for entry in data if entry in fresh]
     control = [entry for entry in control if tuple(entry.split(':')) not in taken]
     data = [entry for entry in data if tuple(entry.split(':')) not in taken]
-    half = args.count // 2
-    drawn = [(entry, 'control') for entry in shuf(control, half, args.seed + '-control')]
-    drawn += [(entry, 'data') for entry in shuf(data, args.count - half, args.seed + '-data')]
+    if args.files and args.per_file:
+        drawn = []
+        for path, (control_count, data_count) in split_by_file(control, data, rows, args.files,
+                                                               args.per_file).items():
+            own_control = [entry for entry in control if entry.startswith(path + ':')]
+            own_data = [entry for entry in data if entry.startswith(path + ':')]
+            if control_count:
+                drawn += [(entry, 'control') for entry in
+                          shuf(own_control, control_count, f'{args.seed}-{path}-control')]
+            if data_count:
+                drawn += [(entry, 'data') for entry in
+                          shuf(own_data, data_count, f'{args.seed}-{path}-data')]
+    else:
+        if args.files:
+            control = [entry for entry in control if entry.split(':')[0] in args.files]
+            data = [entry for entry in data if entry.split(':')[0] in args.files]
+        half = args.count // 2
+        drawn = [(entry, 'control') for entry in shuf(control, half, args.seed + '-control')]
+        drawn += [(entry, 'data') for entry in shuf(data, args.count - half, args.seed + '-data')]
 
     next_id = 1 + max([int(row['id']) for row in rows] or [0])
     for entry, kind in drawn:
@@ -212,7 +281,7 @@ def main():
             continue
         unit = unit_of(path)
         rows.append(dict(id=str(next_id), unit=unit, kind=kind, file=path, line=number,
-                         old=old.strip(), new=new.strip(), test=TEST_OF[unit], result='not run'))
+                         old=old.strip(), new=new.strip(), test=test_of(path), result='not run'))
         next_id += 1
 
     with open(args.table, 'w', newline='') as handle:
