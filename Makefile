@@ -71,7 +71,7 @@ synth:
 	bash tools/synth.sh $(BUILD)/synth
 
 mutants:
-	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)
+	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) $(if $(ROWS),--rows $(ROWS))
 
 clean:
 	rm -rf $(BUILD)

@@ -11,13 +11,17 @@ changed line or a wall-clock time-out is reported as such and fails the run.
 
 A row whose test is "equivalence:MODULE" is a survivor that no test can see.
 eqy then compares MODULE of the copy with MODULE of the tree, and the row
-passes only when the proof finishes and finds them equivalent.
+passes only when the proof finishes and finds them equivalent. The form
+"equivalence:MODULE:pdr" proves the whole module as one partition with the
+PDR engine, which suits wide combinational modules that eqy would otherwise
+split into thousands of one-bit partitions.
 """
 import argparse
 import concurrent.futures
 import csv
 import os
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -45,7 +49,20 @@ def file_list(path):
     return includes, sources
 
 
-def prove_equivalent(folder, module, timeout):
+def run_group(command, folder, timeout):
+    """Run a command in its own process group and kill the group on a time-out."""
+    process = subprocess.Popen(command, cwd=folder, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return None, ''
+    return process.returncode, output
+
+
+def prove_equivalent(folder, module, timeout, whole=False):
     includes, sources = file_list('rtl/kme.f')
     _, macros = file_list('rtl/kme_macros.f')
     include_args = ' '.join(f'-I {os.path.abspath(path)}' for path in includes)
@@ -55,15 +72,17 @@ def prove_equivalent(folder, module, timeout):
         models = ' '.join(os.path.join(root, path) for path in macros)
         sections.append(f'[{side}]\nread_verilog -lib {models}\n'
                         f'read_verilog {include_args} {files}\nprep -top {module}\n')
-    config = ''.join(sections) + '\n[strategy simple]\nuse sat\ndepth 5\n'
+    if whole:
+        config = ''.join(sections) + ('\n[collect *]\ngroup *\n'
+                                      '\n[strategy pdr]\nuse sby\nengine abc pdr\nxprop off\n')
+    else:
+        config = ''.join(sections) + '\n[strategy simple]\nuse sat\ndepth 5\n'
     open(os.path.join(folder, 'equiv.eqy'), 'w').write(config)
-    try:
-        result = subprocess.run(['eqy', '-f', 'equiv.eqy'], cwd=folder, stdout=subprocess.PIPE,
-                                stderr=subprocess.STDOUT, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
+    code, output = run_group(['eqy', '-f', 'equiv.eqy'], folder, timeout)
+    if code is None:
         return 'time-out'
-    open(os.path.join(folder, 'equiv.log'), 'w').write(result.stdout)
-    return 'proved equivalent' if result.returncode == 0 else 'not proved'
+    open(os.path.join(folder, 'equiv.log'), 'w').write(output)
+    return 'proved equivalent' if code == 0 else 'not proved'
 
 
 def run_one(row, build, timeout):
@@ -81,7 +100,8 @@ def run_one(row, build, timeout):
     lines[index] = indent + row['new']
     open(target, 'w').write('\n'.join(lines))
     if row['test'].startswith('equivalence:'):
-        return prove_equivalent(folder, row['test'].split(':', 1)[1], timeout)
+        fields = row['test'].split(':')
+        return prove_equivalent(folder, fields[1], timeout, whole=fields[2:] == ['pdr'])
     list_path = find_test(row['test'])
     if list_path is None:
         return 'test not found'
@@ -108,12 +128,17 @@ def main():
     parser.add_argument('--build', default='build/mutants')
     parser.add_argument('--timeout', type=int, default=900)
     parser.add_argument('--jobs', type=int, default=os.cpu_count() or 2)
+    parser.add_argument('--rows', nargs='+', help='run only these row ids')
+    parser.add_argument('--record', action='store_true',
+                        help='write each outcome into the result column of the table')
     args = parser.parse_args()
 
     rows = list(csv.DictReader(open(args.table)))
     live = {line.strip() for line in open(args.live) if line.strip() and not line.startswith('#')}
     waived = {row['id'] for row in rows if row['result'].startswith(('waived', 'retired'))}
     selected = [row for row in rows if row['unit'] in live and row['id'] not in waived]
+    if args.rows:
+        selected = [row for row in selected if row['id'] in args.rows]
     if not selected:
         sys.exit('no mutant selected')
     killed = failed = 0
@@ -126,6 +151,14 @@ def main():
         print(f'{"PASS" if ok else "FAIL":5s} mutant {row["id"]:>3s} {row["unit"]:10s} {outcome:15s} '
               f'{row["file"]}:{row["line"]}', flush=True)
     print(f'{killed} passed, {failed} failed')
+    if args.record:
+        outcome_of = {row['id']: outcome for row, outcome in zip(selected, outcomes)}
+        for row in rows:
+            row['result'] = outcome_of.get(row['id'], row['result'])
+        with open(args.table, 'w', newline='') as handle:
+            writer = csv.DictWriter(handle, fieldnames=list(rows[0].keys()))
+            writer.writeheader()
+            writer.writerows(rows)
     sys.exit(1 if failed else 0)
 
 
