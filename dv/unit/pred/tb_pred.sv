@@ -257,6 +257,9 @@ module tb_pred;
   int unsigned         stops = 0;
   int unsigned         resets = 0;
   int unsigned         first_cycle_takes = 0;
+  bit                  reset_on_query;
+  bit                  held_reset = 1'b0;
+  int unsigned         query_resets = 0;
   int unsigned         beats_cut = 0;
   int unsigned         back_to_back = 0;
 
@@ -1002,6 +1005,22 @@ module tb_pred;
     resets++;
   endtask
 
+  // One-cycle reset whose edge meets a query that the unit is ready for. The
+  // inputs stay as driven for that edge, as the registers of the search unit
+  // still hold them, and drop in the cycle after it.
+  task automatic reset_on_take();
+    rst_n         = 1'b0;
+    held_reset    = 1'b1;
+    ctu_taken     = 1'b0;
+    q_taken       = 1'b0;
+    rt_taken      = 1'b0;
+    fw_valid_prev = 1'b0;
+    fw_taken_prev = 1'b0;
+    after_reset   = 1'b1;
+    resets++;
+    query_resets++;
+  endtask
+
   task automatic check_reset_quiet();
     if (a_valid !== 1'b0 || fw_valid !== 1'b0) fail("valid output high in reset");
     if (idle !== 1'b1) fail("not idle in reset");
@@ -1011,6 +1030,14 @@ module tb_pred;
     @(negedge clk);
     cycle++;
     if (!rst_n) begin
+      if (held_reset) begin
+        ctu_valid  = 1'b0;
+        q_valid    = 1'b0;
+        rt_valid   = 1'b0;
+        f_valid    = 1'b0;
+        job_clear  = 1'b0;
+        held_reset = 1'b0;
+      end
       check_reset_quiet();
       rst_n = 1'b1;
       job_first_cycle = int'(cycle);
@@ -1021,13 +1048,20 @@ module tb_pred;
              phase, accepted_n, retired_n, nctu);
       $finish;
     end
-    if (phase == P_RUN && kind == K_RESET && job_cycle == reset_at) begin
+    if (phase == P_RUN && kind == K_RESET && job_cycle == reset_at && !reset_on_query) begin
       reset_pulse();
       phase = P_END;
       return;
     end
     drive_inputs();
     #1;
+    if (phase == P_RUN && kind == K_RESET && job_cycle >= reset_at && reset_on_query &&
+        q_valid && q_ready) begin
+      check_outputs();
+      reset_on_take();
+      phase = P_END;
+      return;
+    end
     check_outputs();
     take_transfers();
     if (phase == P_CLEAR) phase = P_RUN;
@@ -1047,6 +1081,7 @@ module tb_pred;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 8;
     if (!$value$plusargs("block=%d", block_override)) block_override = 0;
+    reset_on_query = $test$plusargs("reset_on_query");
     if (!(block_override inside {0, 8, 16, 32, 64})) begin
       $display("TEST FAILED");
       $error("+block=%0d is not a block size", block_override);
@@ -1090,8 +1125,8 @@ module tb_pred;
         "tb_pred: left column %0d, line above %0d (%0d with the CTU above in flight), above-right in the next CTU %0d",
         left_column_uses, line_above_uses, above_in_flight, line_aright_next_ctu);
     $display(
-        "tb_pred: %0d queries held by line writes, %0d CTU cycles blocked, %0d drops, %0d stops, %0d beats cut, %0d resets, %0d CTUs taken in the first cycle after one",
-        write_stalls, ctu_blocked, drops, stops, beats_cut, resets, first_cycle_takes);
+        "tb_pred: %0d queries held by line writes, %0d CTU cycles blocked, %0d drops, %0d stops, %0d beats cut, %0d resets (%0d on a query), %0d CTUs taken in the first cycle after one",
+        write_stalls, ctu_blocked, drops, stops, beats_cut, resets, query_resets, first_cycle_takes);
 
     if (answers_checked == 0) fail("no answer checked");
     if (scenario == "narrow" && above_in_flight == 0)
@@ -1102,6 +1137,7 @@ module tb_pred;
       fail("no left column, line-buffer or held query in the 8x8 jobs");
     if (scenario == "reset" && (resets == 0 || first_cycle_takes == 0))
       fail("no reset, or no CTU taken in the first cycle after one");
+    if (reset_on_query && query_resets == 0) fail("no reset on a query transfer");
 
     if (errors == 0) begin
       $display("TEST PASSED");
