@@ -15,11 +15,18 @@ passes only when the proof finishes and finds them equivalent. The form
 "equivalence:MODULE:pdr" proves the whole module as one partition with the
 PDR engine, which suits wide combinational modules that eqy would otherwise
 split into thousands of one-bit partitions.
+
+A row whose test is "reset-equivalence:MODULE[:PREFIX...]" changes a value
+that is overwritten before it is read, which eqy cannot clear because it
+starts from an arbitrary state. reset_equivalence.py then proves MODULE of
+the copy equal to the tree's on every cycle after a reset cycle, comparing
+the outputs named PREFIX_* only while PREFIX_valid is high.
 """
 import argparse
 import concurrent.futures
 import csv
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -85,6 +92,22 @@ def prove_equivalent(folder, module, timeout, whole=False):
     return 'proved equivalent' if code == 0 else 'not proved'
 
 
+def prove_from_reset(row, folder, timeout):
+    fields = row['test'].split(':')
+    target = re.search(r'(\w+)\s*(?:\[[^\]]*\]\s*)?<?=(?!=)', row['old'])
+    if target is None:
+        return 'no register on the line'
+    command = [sys.executable, 'dv/mutants/reset_equivalence.py', '--gold', os.getcwd(),
+               '--gate', os.path.abspath(folder), '--module', fields[1],
+               '--register', target.group(1), '--work', os.path.join(folder, 'reset_proof'),
+               '--timeout', str(timeout), '--qualify'] + fields[2:]
+    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    open(os.path.join(folder, 'reset_proof.log'), 'w').write(result.stdout)
+    if result.returncode == 2:
+        return 'time-out'
+    return 'proved equivalent' if result.returncode == 0 else 'not proved'
+
+
 def run_one(row, build, timeout):
     folder = os.path.join(build, f'm{int(row["id"]):02d}')
     shutil.rmtree(folder, ignore_errors=True)
@@ -99,6 +122,8 @@ def run_one(row, build, timeout):
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row['new']
     open(target, 'w').write('\n'.join(lines))
+    if row['test'].startswith('reset-equivalence:'):
+        return prove_from_reset(row, folder, timeout)
     if row['test'].startswith('equivalence:'):
         fields = row['test'].split(':')
         return prove_equivalent(folder, fields[1], timeout, whole=fields[2:] == ['pdr'])
