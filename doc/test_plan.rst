@@ -58,12 +58,16 @@ Search            Random landscapes, flat picture, caps 1 to 32, window edges,
                   partial CTUs, early exit, stop, reset, two references, array
                   use, spatial and co-located predictors with a stand-in
                   predictor unit that checks the dependency order, 1928 wide
+Visited filter    Hit every cycle against a list model, one-edge push delay,
+                  oldest point dropped from a full list, pushes held through
+                  clear and one-cycle resets
 Dispatch          Exact pick of the earliest ready search against a model of
                   the dependency rule every cycle, flat and spatial jobs, stop
 Predictors        Answers, pmv, field beats, line buffer across CTU rows and
                   the left column at widths 64 to 4096, heights not multiples
                   of 64, one and two references, every block size, stop and
-                  reset in mid-traffic
+                  reset in mid-traffic, one-cycle reset on the edge of a query
+                  transfer with the query still offered
 Results           Random completion order, backpressure, half allocation,
                   trailers of every status, drop after a gap, a whole CTU
                   streamed back to back while finishes aim at the bank under
