@@ -151,7 +151,7 @@ def main():
     parser.add_argument('--table', default='dv/mutants/mutants.csv')
     parser.add_argument('--live', default='dv/mutants/live_units.txt')
     parser.add_argument('--build', default='build/mutants')
-    parser.add_argument('--timeout', type=int, default=900)
+    parser.add_argument('--timeout', type=int, default=1800)
     parser.add_argument('--jobs', type=int, default=os.cpu_count() or 2)
     parser.add_argument('--rows', nargs='+', help='run only these row ids')
     parser.add_argument('--record', action='store_true',
