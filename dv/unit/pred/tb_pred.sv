@@ -1126,7 +1126,8 @@ module tb_pred;
         left_column_uses, line_above_uses, above_in_flight, line_aright_next_ctu);
     $display(
         "tb_pred: %0d queries held by line writes, %0d CTU cycles blocked, %0d drops, %0d stops, %0d beats cut, %0d resets (%0d on a query), %0d CTUs taken in the first cycle after one",
-        write_stalls, ctu_blocked, drops, stops, beats_cut, resets, query_resets, first_cycle_takes);
+        write_stalls, ctu_blocked, drops, stops, beats_cut, resets, query_resets,
+        first_cycle_takes);
 
     if (answers_checked == 0) fail("no answer checked");
     if (scenario == "narrow" && above_in_flight == 0)

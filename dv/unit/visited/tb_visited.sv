@@ -47,13 +47,13 @@ module tb_visited;
   // A push joins the list at the edge after the one that samples it, and
   // reset or clear at either edge drops it. The list keeps the newest DEPTH
   // points.
-  int          list_x       [$];
-  int          list_y       [$];
+  int          list_x           [       $];
+  int          list_y           [       $];
   bit          pending = 1'b0;
   int          pending_x;
   int          pending_y;
-  int          point_x      [POINTS_N];
-  int          point_y      [POINTS_N];
+  int          point_x          [POINTS_N];
+  int          point_y          [POINTS_N];
 
   int unsigned cycle = 0;
   int unsigned errors = 0;
@@ -115,12 +115,12 @@ module tb_visited;
   // checks of a point pushed one cycle before all occur.
   task automatic drive(input int push_pct, input int clear_pct);
     int p;
-    clear = $urandom_range(0, 99) < clear_pct;
-    push  = $urandom_range(0, 99) < push_pct;
-    p     = $urandom_range(0, POINTS_N - 1);
-    push_x = XW'(point_x[p]);
-    push_y = YW'(point_y[p]);
-    p     = $urandom_range(0, POINTS_N - 1);
+    clear   = $urandom_range(0, 99) < clear_pct;
+    push    = $urandom_range(0, 99) < push_pct;
+    p       = $urandom_range(0, POINTS_N - 1);
+    push_x  = XW'(point_x[p]);
+    push_y  = YW'(point_y[p]);
+    p       = $urandom_range(0, POINTS_N - 1);
     check_x = XW'(point_x[p]);
     check_y = YW'(point_y[p]);
   endtask
@@ -184,8 +184,9 @@ module tb_visited;
     if (reset_pushes == 0) fail("no push in a reset cycle");
     if (late_checks == 0) fail("no point checked in the cycle after its push");
 
-    $display("tb_visited: %0d cycles, %0d checks, %0d hits, %0d drops, %0d pushes with clear, %0d with reset",
-             cycle, checks, hits, drops, clear_pushes, reset_pushes);
+    $display(
+        "tb_visited: %0d cycles, %0d checks, %0d hits, %0d drops, %0d pushes with clear, %0d with reset",
+        cycle, checks, hits, drops, clear_pushes, reset_pushes);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin
