@@ -24,3 +24,8 @@ export SIM_RANDOM_INIT
 # Build check alone, for the mutant runs
 SIM_LINT_TEMPLATE := $(SIM_TOOL) sim --lint-only -f {flist} {csrc} --top {top}
 export SIM_LINT_TEMPLATE
+
+# Ends a mutant run at its 100th error, because a fault that fails an
+# assertion every cycle otherwise floods the log until the cycle watchdog
+SIM_STOP_OPTIONS := --stop-after-errors 100
+export SIM_STOP_OPTIONS
