@@ -50,13 +50,17 @@ def builds(row):
     return result.returncode == 0
 
 
-def run(row, build, timeout, build_check=False):
+def run(row, build, timeout, build_check=False, stop_early=False):
     if build_check and not builds(row):
         return row, False, 'did not build', 0.0
     template = os.environ.get('SIM_TEMPLATE')
     if not template:
         return row, False, 'SIM_TEMPLATE is not set', 0.0
     plusargs = row['plusargs']
+    if stop_early:
+        if not os.environ.get('SIM_STOP_OPTIONS'):
+            return row, False, 'SIM_STOP_OPTIONS is not set', 0.0
+        plusargs = os.environ['SIM_STOP_OPTIONS'] + ' ' + plusargs
     if '+random_init' in plusargs.split():
         plusargs = plusargs + ' ' + os.environ.get('SIM_RANDOM_INIT', '').format(seed=row['seed'])
     command = template.format(flist=row['flist'], csrc=row['csrc'], top=row['top'],
@@ -88,6 +92,8 @@ def main():
     parser.add_argument('--only', default=None, help='run rows whose name contains this')
     parser.add_argument('--exact', default=None, help='run the row of this name')
     parser.add_argument('--build-check', action='store_true', help='check that each row builds first')
+    parser.add_argument('--stop-early', action='store_true',
+                        help='end each simulation at the error limit of SIM_STOP_OPTIONS')
     args = parser.parse_args()
     os.makedirs(os.path.join(args.build, 'logs'), exist_ok=True)
     rows = [row for path in args.lists for row in parse(path)]
@@ -99,7 +105,8 @@ def main():
         sys.exit('no test selected')
     passed = failed = known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run, row, args.build, args.timeout, args.build_check) for row in rows]
+        futures = [pool.submit(run, row, args.build, args.timeout, args.build_check,
+                               args.stop_early) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, ok, log, seconds = future.result()
             if ok:

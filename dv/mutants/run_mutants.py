@@ -6,8 +6,10 @@
 
 Each mutant is applied to a copy of rtl/ and dv/ in its own folder, and the
 row's test is run there. The mutant is killed when the test fails in
-simulation, the cycle watchdog included. A copy that does not build, a
-changed line or a wall-clock time-out is reported as such and fails the run.
+simulation, the cycle watchdog included. A simulation ends at its error
+limit, so that a fault that fails an assertion every cycle does not flood
+the log. A copy that does not build, a changed line or a wall-clock time-out
+is reported as such and fails the run.
 
 A row whose test is "equivalence:MODULE" is a survivor that no test can see.
 eqy then compares MODULE of the copy with MODULE of the tree, and the row
@@ -131,13 +133,16 @@ def run_one(row, build, timeout):
     if list_path is None:
         return 'test not found'
     result = subprocess.run([sys.executable, 'dv/run_tests.py', '--build', 'build', '--jobs', '1',
-                             '--timeout', str(timeout), '--build-check', '--exact', row['test'], list_path],
+                             '--timeout', str(timeout), '--build-check', '--stop-early',
+                             '--exact', row['test'], list_path],
                             cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     output = result.stdout
     if 'wall-clock timeout' in output or 'wall-clock timeout' in open_log(folder, row['test']):
         return 'time-out'
     if 'did not build' in output:
         return 'does not build'
+    if not open_log(folder, row['test']):
+        return 'no simulation log'
     return 'killed' if result.returncode != 0 else 'survived'
 
 
