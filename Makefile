@@ -97,7 +97,7 @@ netsim: inputs
 	  --jobs $(if $(filter $(JOBS),1),1,2) $(if $(ONLY),--only $(ONLY))
 
 mutants:
-	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)
+	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) $(if $(ROWS),--rows $(ROWS))
 
 clean:
 	rm -rf $(BUILD)
