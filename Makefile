@@ -12,7 +12,7 @@ UNIT_LIST  := $(sort $(wildcard dv/tests/unit_*.list))
 TOP_LIST   := dv/tests/top.list
 
 .PHONY: all check lint test test-unit test-top test-long test-verilator inputs model-test elab formal synth \
-  eqcheck netsim mutants clean
+  eqcheck netsim mutants mutants-proofs clean
 
 all: check
 
@@ -97,7 +97,11 @@ netsim: inputs
 	  --jobs $(if $(filter $(JOBS),1),1,2) $(if $(ONLY),--only $(ONLY))
 
 mutants:
-	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) $(if $(ROWS),--rows $(ROWS))
+	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) --kind sim $(if $(ROWS),--rows $(ROWS))
+
+# Rows proved equivalent, which take too long for every landing
+mutants-proofs:
+	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) --kind proof $(if $(ROWS),--rows $(ROWS))
 
 clean:
 	rm -rf $(BUILD)

@@ -159,6 +159,8 @@ def main():
     parser.add_argument('--timeout', type=int, default=1800)
     parser.add_argument('--jobs', type=int, default=os.cpu_count() or 2)
     parser.add_argument('--rows', nargs='+', help='run only these row ids')
+    parser.add_argument('--kind', choices=('all', 'sim', 'proof'), default='all',
+                        help='run the simulated rows, the proved rows or both')
     parser.add_argument('--record', action='store_true',
                         help='write each outcome into the result column of the table')
     args = parser.parse_args()
@@ -169,6 +171,9 @@ def main():
     selected = [row for row in rows if row['unit'] in live and row['id'] not in waived]
     if args.rows:
         selected = [row for row in selected if row['id'] in args.rows]
+    if args.kind != 'all':
+        proved = ('equivalence:', 'reset-equivalence:')
+        selected = [row for row in selected if row['test'].startswith(proved) == (args.kind == 'proof')]
     if not selected:
         sys.exit('no mutant selected')
     killed = failed = 0
