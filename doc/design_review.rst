@@ -12,7 +12,8 @@ part in it, with only the requirements and the plan to work from. A second
 reading of the plan later added one case. Each finding is listed below with the
 failing case, its severity, the fix now in the design, and the test or run that
 covers it. Where the covering test belongs to a feature that is not built yet,
-the row says so.
+the row says so. The rows after the plan's findings come from later
+verification work on the built design.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -33,6 +34,11 @@ the row says so.
        hazard assertions, and the top-level wide, tiny and edge_mv scenarios,
        which put best vectors at plus and minus RX in the first and last CTU of
        rows whose widths are and are not multiples of 64.
+       Mutant rows 35 (CTU readiness against the guard's mid and the last word
+       the CTU uses) and 93 (zero samples of an unused word) are killed. The
+       ring_hazard proof shows that a bank read of a used word finds the word
+       and band it was granted for. The cg_ctu right and corner bins and the
+       cg_window cp_rx.max bin are hit.
    * - Sixteen reads in flight of 4-beat bursts give about 10 bytes per cycle,
        so a CTU of two 10-bit references takes about 4,100 cycles.
      - High
@@ -41,6 +47,9 @@ the row says so.
      - The fetch unit test prints the stripe rate at 32 reads and 200 cycles of
        latency. The full throughput target needs two references and 10-bit
        samples, which are not built yet.
+       Both are now built, and the cg_job bins of two references at 10 bits are
+       hit at every block size. Mutant row 43 (the read limit and free ID
+       check) is killed.
    * - With one ID per stream, reads wait behind older reads of the same ID, and
        the effective latency rises to about 256 cycles.
      - High
@@ -48,6 +57,8 @@ the row says so.
        bursts complete in any order and their beats can interleave.
      - Every fetch unit test and top-level test runs a memory model that
        completes IDs out of order and interleaves their beats.
+       Mutant rows 27 (an ID returned to the free list) and 33 (the destination
+       of a beat taken from its ID) are killed.
    * - A one-CTU results store lets CTU k+1 overwrite CTU k's entries before the
        field write has read them.
      - High
@@ -56,6 +67,8 @@ the row says so.
      - Results unit test (allocation blocks while both halves are held) and
        the store assertions. The field write that reads the store is not built
        yet.
+       Mutant rows 28 (the first half of a job) and 39 (the CTU handshake that
+       takes a free half) are killed. The cg_stall bins are hit.
    * - Field reads and writes of partial CTUs fall outside the field (1280x720
        has 45 unit rows, the last CTU row covers 48).
      - High
@@ -65,6 +78,9 @@ the row says so.
        the top-level pred_hd (1280x720) and field_inplace (1928x128, 200x136,
        72x200 at the smallest field pitch) scenarios, whose memory model fails
        on any access outside a field's rows.
+       The cg_ctu right, bottom and corner bins and the cg_slverr field_read
+       and field_write bins are hit. No mutant row lies on the lines that clip
+       the units.
    * - A large early-exit threshold ends searches after the predictor round
        with only the early flag, breaking the small-diamond invariant.
      - Medium
@@ -73,6 +89,8 @@ the row says so.
      - Search unit test with early-exit thresholds and the invariant check, and
        the top-level early scenario with thresholds that never, sometimes and
        always stop.
+       The cg_flags bins of the cap and early flags are hit at every block
+       size.
    * - Job A fails, the queue is flushed, and queued job B never sends a
        trailer. An abort in A's completion cycle had no outcome.
      - Medium
@@ -81,6 +99,8 @@ the row says so.
        queued jobs.
      - Job control unit test and the top-level abort and SLVERR scenarios with
        a job queued.
+       Mutant rows 63 (the trailer command cleared when it is taken) and 64 (the
+       queue level) are killed. Every cg_stop and cg_queue bin is hit.
    * - Abort with reads in flight and an immediate submit let the old job's
        late bursts land in the new job's ring.
      - Medium
@@ -88,12 +108,17 @@ the row says so.
        completes, returned data is dropped, and the trailer follows the drain.
      - Top-level abort scenario followed by a bit-exact job, and the fetch unit
        test with job_stop in mid-job.
+       Mutant rows 57 (the error halt cleared at job_clear) and 60 (no slot
+       fill after a halt) are killed. The cg_stop bins of an abort in each
+       phase are hit.
    * - A checker reading "raster order" as picture raster fails on every
        picture with blocks smaller than 64x64.
      - Low
      - The order is CTU raster, then block raster inside the CTU, then
        reference, and the interface specification gives the reason.
      - The record-order check of every top-level test.
+       The cg_flags block bins show records of every block size sent under
+       this check.
    * - Four contexts in 4-point small rounds keep the array busy only about 55
        percent of the time, so the 8x8 estimate rises to about 6,100 cycles per
        CTU.
@@ -101,12 +126,21 @@ the row says so.
      - The budget uses 6,100 cycles, inside the 10,880 target.
      - The search unit test prints the array use. The 8x8 measurement needs
        8x8 blocks, which are not built yet.
+       8x8 blocks are now built and the rows top_throughput_b8_* measure the
+       cycles per CTU against the target. The search_contexts proof shows that
+       each search is taken by exactly one of the four contexts and reported
+       within 3 cycles of its end. The search_bound proof bounds an 8x8 or
+       16x16 search at 46 + 98 x CAP cycles from dispatch, under its
+       assumptions.
    * - At 1928 wide the last CTU's window reaches column 2047, past the W+63 the
        plan gave the ring.
      - Medium
      - The ring covers x up to the last CTU's x0 + 63 + RX and y up to the last
        row's y0 + 63 + RY, filled by replication.
      - Fetch unit test at 1928x128 and the top-level 1928-wide runs at RX 64.
+       Mutant rows 21 (the column of each stripe, which marks the replicated
+       right stripe) and 26 (the band count of the job) are killed. The
+       cg_window cp_rx.max bin and the cg_ctu right and corner bins are hit.
    * - A submit made while an aborted or failed job drains could run, be
        flushed or wait forever, depending on when the flush happens.
      - Medium
@@ -115,6 +149,8 @@ the row says so.
        trailer is sent.
      - Job control unit test and the top-level abort, abort_sweep and
        abort_held scenarios, which submit during and after an abort drain.
+       Mutant row 64 (the queue level that sets the flush count) is killed.
+       Every cg_queue and cg_stop bin is hit.
    * - The results store held 256 records of 88 bits in flops, 22.5 kbit with
        a 256-to-1 read mux, far over the 4,096 bits allowed for a flop array.
        A single-port macro cannot take a finish and a record read in one
@@ -130,6 +166,10 @@ the row says so.
        under read, and which fails on any stream bubble behind a finished
        record. The store assertions check buffer overflow, finish order,
        bank contents and a bounded wait for every buffered finish.
+       Mutant rows 40 (the bank of a finish), 71 (a buffered finish written
+       back) and 72 (a finish that meets a read is buffered) are killed. Row 49
+       (the bank that starts the alternation) is waived with its reason in the
+       mutant table. The cg_stall bins are hit.
    * - Job A is done and its trailer waits on a stalled stream. Software
        writes ABORT and then submits job C. The held abort acted when A's
        trailer was sent and flushed C, although C was submitted after the
@@ -145,6 +185,8 @@ the row says so.
        random runs check that every job queued at an abort or error is flushed
        and every later job starts. The job control assertions bound the held
        scope by the queue.
+       Mutant row 64 (the queue level that the held abort counts from) is
+       killed. The cg_queue bins are hit.
    * - The window test of a candidate in the search context was split by the
        formatter into one ``$signed(`` call per line and no longer read as a
        comparison.
@@ -152,12 +194,16 @@ the row says so.
      - Every such comparison is a named wire whose formatted line reads as
        written. No other RTL file had the pattern.
      - Lint and the search unit tests, which run the same comparisons.
+       The cg_flags bins of the edge flag, which these comparisons set, are hit
+       at every block size.
    * - The README said that the throughput and traffic targets are set for
        10-bit samples. The requirements name no bit depth, so the targets hold
        at 8 and at 10 bits.
      - Low
      - The README states both, and the throughput tests run at both depths.
      - Top-level throughput scenarios at 8 and 10 bits on each generator.
+       The cg_job bins of both bit depths are hit at every block size and
+       reference count.
    * - Synthesis at 3.0 ns showed the issue grant of a context, through the
        round-robin pick, the stream and neighborhood selects and the window's
        row and word address logic, reaching the 32 window macro address pins
@@ -177,6 +223,15 @@ the row says so.
        tests with their latency constants taken from the shared defines, the
        search checker's issue-to-result and operand-latency assertions, and
        the top-level CIF and throughput tests, which stay bit-exact.
+       Mutant rows 13 (the window read register), 46 (the registered operand
+       stage) and 56 (the buffer banks enabled from the registered read) are
+       killed, and row 91 (the tag of the window read register) is proved
+       equivalent from reset. Row 78 (the stream mode decoded at job_clear)
+       survives, as a later row of this table describes. The search_bound
+       proof assumes these latencies (tiles 3 cycles after their read, results
+       10 cycles after issue) and proves the completion bound with them. Both
+       netlist scenarios of make netsim pass on the synthesized netlist, and
+       the equivalence check proves that netlist equal to the RTL.
    * - Synthesis at 3.0 ns left 11 ps of estimated slack, and all ten worst
        paths ran from the stop register and from ``m_axi_arready`` through
        the read limit and free ID checks, the AR grant and each requester's
@@ -194,3 +249,102 @@ the row says so.
        register in use, the AR checker's grant, issue flag and skid
        assertions, the requesters' next-address assertions, the rate rows,
        and the top-level CIF, throughput and SLVERR tests.
+       Mutant rows 43 (the read limit and free ID check behind the issue flag)
+       and 58 (the AR register freed when its read is taken) are killed. The
+       netsim_abort_restart scenario of make netsim passes on the synthesized
+       netlist, and the equivalence check proves that netlist equal to the
+       RTL.
+   * - The window relies on a restart finding every claimed stripe landed
+       and the landing FIFO empty, so that no write entry of the old band
+       still waits. The guard command table of the design document states
+       only that a restart comes with no claim, no land and no land held back.
+       The fetch engine meets the full rule, because it restarts only when no
+       stripe slot is busy.
+     - Low
+     - The design document still gives only the shorter rule. The full rule
+       is checked by ``a_restart_landed`` of ``kme_window_sva`` in every test
+       and assumed by the ring hazard proof.
+     - ``a_restart_landed`` in every test, and the ring_hazard proof, whose
+       assumption ``m_restart_alone`` holds the rule. Mutant row 11 (the busy
+       flag of a claimed stripe, which the restart waits on) is killed.
+   * - The job_clear case of the window unit test landed a stripe with only
+       half of its words written, which ``a_land_filled`` rejected.
+     - Low
+     - A testbench fault. The case now writes the whole stripe before its
+       land.
+     - The window unit test with ``a_land_filled``.
+   * - The point issue's round robin skips a context whose window port is not
+       ready and moves its pointer past it. When the two window ports are
+       ready at different times, the predictor point of a context can wait
+       longer than its share of four contexts.
+     - Low (a latency bound, no wrong result)
+     - None. The completion bound (46 + 98 x CAP cycles for 8x8 and 16x16
+       blocks) is proved only with every port ready in every cycle and each
+       neighborhood read granted within 12 cycles. The grant is assumed, and
+       ``a_load_wait`` checks it in every test while the port of the context
+       stays ready.
+     - The search_bound proof under its assumptions, and ``a_search_bound``
+       for every search that meets them in simulation.
+   * - Mutant row 59 fails an assertion in every cycle, and its log grew past
+       4 GB in make mutants. The runner ran out of memory, was stopped, and
+       the row was counted as killed.
+     - Medium (a false kill)
+     - Mutant simulations stop at their 100th error, and a mutant whose test
+       leaves no log is not counted as killed.
+     - The full re-run of the mutant table by make mutants, in which row 59 is
+       killed by the assertion itself.
+   * - Mutant row 78 (reset value of the search unit's stream mode register)
+       survives every test, because job_clear reloads the register before
+       every job.
+     - Low
+     - None, as no test can observe it. An equivalence proof from reset is
+       being added.
+     - equivalence proof from reset, see the mutant table
+   * - The testsrc2 pan (top_quality_pan, make test) reaches 1.148 against the
+       quality target of 1.05.
+     - Missed target
+     - None, listed as a known issue. A testbench check independent of the
+       model shows that every co-located answer equals the field entry read
+       back from memory. With the co-located predictor off from frame 2 the
+       figure is 1.247, and with the spatial predictors off 1.230 (make test,
+       top_quality_pan_coloc_off and top_quality_pan_spatial_off). The excess
+       lies in the blocks that hold testsrc2's own animation, where the
+       diamond search stops in local minima. Three pmv rules and the pmv as
+       an extra predictor were tried in the model and none improved the
+       figure, so the rule is unchanged. The crop moves (4, 2) and (4, 4) in
+       turn, because ffmpeg rounds the row offset of a 4:2:0 source to even.
+     - top_quality_pan, top_quality_pan_coloc_off and
+       top_quality_pan_spatial_off, all listed as known, and the co-located
+       answer check in every test with COLOC set.
+   * - The abort tests never set the field write, and read errors never came
+       while records were stalled, so two stop phases (abort while writing the
+       field, error while draining records) were never reached.
+     - Medium
+     - The new scenario stop_phase (top_stop_phase, top_stop_phase_two_ref)
+       aborts while a field write is open and injects SLVERR while records
+       wait on a stalled stream, with one and two references.
+     - The cg_stop bins, all hit, among them the cross bins abort in the
+       write phase and error in the drain phase.
+   * - The outside-the-window bins of the spatial predictors cannot be
+       reached, because a spatial predictor is the final vector of a neighbor
+       of the same job, which its own search kept inside the same window.
+     - Low
+     - None. The three bins are waived in the cover report with that reason.
+     - The cover report, which lists the waived bins with their reason.
+   * - One proof of the flat synthesized netlist against the RTL had no answer
+       when it was stopped after 38 minutes (make eqcheck).
+     - Medium
+     - make eqcheck proves ten units and the top against their RTL modules in
+       a synthesis that keeps them in place, then the flat netlist against
+       that netlist.
+     - make eqcheck, in which every unit, the top and the flat netlist are
+       proved.
+   * - The netlist runs cover only jobs of 16x16 blocks with one reference, no
+       predictors and no field. 16,056 flops without a reset stay unknown at
+       the trailer of netsim_cif_noise (make netsim), in the second reference
+       window, the field path, the predictor storage, the second job queue
+       entry and the write buffers of the results store.
+     - Low
+     - None. These registers are listed in ``dv/netsim/x_allowed.txt``, and
+       every flop of a register with a reset is checked known.
+     - make netsim.
