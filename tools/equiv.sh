@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# eqcheck.sh : proves the netlists of the engine equal to the RTL
+# equiv.sh : proves the netlists of the engine equal to the RTL
 # =============================================================================
 # Arguments: build folder, netlist of make synth, routed netlist (optional).
 set -euo pipefail
