@@ -12,7 +12,7 @@ UNIT_LIST  := $(sort $(wildcard dv/tests/unit_*.list))
 TOP_LIST   := dv/tests/top.list
 
 .PHONY: all check lint test test-unit test-top test-long test-verilator inputs model-test elab formal synth \
-  eqcheck netsim mutants mutants-proofs clean
+  equiv netsim mutants mutants-proofs clean
 
 all: check
 
@@ -85,8 +85,8 @@ synth:
 # Equivalence Check).
 ROUTED ?=
 
-eqcheck:
-	bash tools/eqcheck.sh $(BUILD)/eqcheck $(BUILD)/synth/kme_top.v $(ROUTED)
+equiv:
+	bash tools/equiv.sh $(BUILD)/equiv $(BUILD)/synth/kme_top.v $(ROUTED)
 
 # NETLIST names the netlist to simulate: that of make synth by default, or the
 # routed one. The scenarios run from unknown values with X checks.

@@ -332,12 +332,12 @@ verification work on the built design.
      - None. The three bins are waived in the cover report with that reason.
      - The cover report, which lists the waived bins with their reason.
    * - One proof of the flat synthesized netlist against the RTL had no answer
-       when it was stopped after 38 minutes (make eqcheck).
+       when it was stopped after 38 minutes (make equiv).
      - Medium
-     - make eqcheck proves ten units and the top against their RTL modules in
+     - make equiv proves ten units and the top against their RTL modules in
        a synthesis that keeps them in place, then the flat netlist against
        that netlist.
-     - make eqcheck, in which every unit, the top and the flat netlist are
+     - make equiv, in which every unit, the top and the flat netlist are
        proved.
    * - The netlist runs cover only jobs of 16x16 blocks with one reference, no
        predictors and no field. 16,056 flops without a reset stay unknown at

@@ -496,7 +496,7 @@ Netlist Tests
 =============
 
 The netlist runs and the equivalence check run outside continuous
-integration, by ``make netsim`` and ``make eqcheck``.
+integration, by ``make netsim`` and ``make equiv``.
 
 Netlist Simulation
 ------------------
@@ -571,7 +571,7 @@ cycle counts and the same unknown flops.
 Equivalence Check
 -----------------
 
-``make eqcheck`` proves the netlist of ``make synth`` equal to the RTL, and a
+``make equiv`` proves the netlist of ``make synth`` equal to the RTL, and a
 routed netlist when ``ROUTED`` names one. One proof of the flat netlist against
 the RTL had no answer when it was stopped after 38 minutes. A second synthesis
 therefore keeps ten units in place with the ports of the text. Each unit is
@@ -581,7 +581,7 @@ macros are compared at their pins. Only a proof passes. The steps and the
 settings of the jobs are given in the Tool Set-up document, section
 Equivalence Check.
 
-The figures measured by ``make eqcheck`` (12 minutes 39 seconds in all, units
+The figures measured by ``make equiv`` (12 minutes 39 seconds in all, units
 three at a time with one thread each) are listed below. A later run under a
 lighter load of the shared machine took 6 minutes 23 seconds.
 
