@@ -24,3 +24,7 @@ export SIM_RANDOM_INIT
 # Build check alone, for the mutant runs
 SIM_LINT_TEMPLATE := $(SIM_TOOL) sim --lint-only -f {flist} {csrc} --top {top}
 export SIM_LINT_TEMPLATE
+
+# Layout: the OpenROAD flow run by laypnr on a synthesized netlist
+PNR_TOOL := laypnr
+PNR_RUN  := bash tools/pnr.sh
