@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, tests, elaboration and synthesis of Kiang-ME
+# Makefile : lint, tests, synthesis and layout of Kiang-ME
 # =============================================================================
 BUILD  ?= build
 JOBS   ?= $(shell nproc)
@@ -11,7 +11,7 @@ RTL_LIST   := rtl/kme.f
 UNIT_LIST  := $(sort $(wildcard dv/tests/unit_*.list))
 TOP_LIST   := dv/tests/top.list
 
-.PHONY: all check lint test test-unit test-top test-long test-verilator inputs model-test elab synth mutants clean
+.PHONY: all check lint test test-unit test-top test-long test-verilator inputs model-test elab synth pnr mutants clean
 
 all: check
 
@@ -69,6 +69,21 @@ elab:
 
 synth:
 	bash tools/synth.sh $(BUILD)/synth
+
+# -----------------------------------------------------------------------------
+# Layout: the whole engine, outside continuous integration
+# -----------------------------------------------------------------------------
+SYN_NETLIST := $(BUILD)/synth/kme_top.v
+SYN_INPUTS  := $(RTL_LIST) $(wildcard rtl/*.v rtl/include/*.vh rtl/macros/*.v) syn/kme.sdc \
+               $(wildcard tools/synth.*)
+
+$(SYN_NETLIST): $(SYN_INPUTS)
+	bash tools/synth.sh $(BUILD)/synth
+
+pnr: $(SYN_NETLIST)
+	$(PNR_RUN) $(BUILD)/pnr $(SYN_NETLIST)
+	python3 syn/layout_summary.py $(BUILD)/pnr > $(BUILD)/pnr/summary.txt; \
+	  status=$$?; cat $(BUILD)/pnr/summary.txt; exit $$status
 
 mutants:
 	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)

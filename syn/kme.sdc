@@ -6,30 +6,44 @@
 # -----------------------------------------------------------------------------
 # Clock
 # -----------------------------------------------------------------------------
-set clock_period      3000
-set input_max         600
-set input_min         50
-set output_max        600
-set output_min        50
+set clock_period 3000
 
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
 # -----------------------------------------------------------------------------
-# Data ports
+# Port delays as shares of the period
 # -----------------------------------------------------------------------------
-# The reset is left out until it is buffered in layout, so only data pins
-# carry delays before placement.
-set data_inputs {}
-foreach port [all_inputs] {
-  set name [get_full_name $port]
-  if {$name ne "clk" && $name ne "rst_n"} {
-    lappend data_inputs $port
+# Group         input max  input min  output max  output min
+set port_shares {
+  s_axil_       0.20       0.02       0.20        0.02
+  m_axi_        0.20       0.02       0.20        0.02
+  m_axis_       0.20       0.02       0.20        0.02
+  irq           -          -          0.40        0.02
+}
+
+# The reset is left out here and constrained by kme_reset.sdc once the
+# layout has buffered it, because its fanout is every register.
+foreach {prefix in_max in_min out_max out_min} $port_shares {
+  set inputs {}
+  foreach port [all_inputs] {
+    if {[string match ${prefix}* [get_full_name $port]]} {
+      lappend inputs $port
+    }
+  }
+  set outputs {}
+  foreach port [all_outputs] {
+    if {[string match ${prefix}* [get_full_name $port]]} {
+      lappend outputs $port
+    }
+  }
+
+  if {[llength $inputs] > 0} {
+    set_input_delay  -max [expr {$in_max * $clock_period}]  -clock clk $inputs
+    set_input_delay  -min [expr {$in_min * $clock_period}]  -clock clk $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -max [expr {$out_max * $clock_period}] -clock clk $outputs
+    set_output_delay -min [expr {$out_min * $clock_period}] -clock clk $outputs
   }
 }
-set data_outputs [all_outputs]
-
-set_input_delay  -max $input_max  -clock clk $data_inputs
-set_input_delay  -min $input_min  -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk $data_outputs
-set_output_delay -min $output_min -clock clk $data_outputs

@@ -1,0 +1,49 @@
+# =============================================================================
+# config.mk : layout settings of kme_top on ASAP7
+# =============================================================================
+# KME_ROOT names the repository and KME_NETLIST the netlist of synthesis. Both
+# come from the make pnr target.
+
+export PLATFORM    = asap7
+export DESIGN_NAME = kme_top
+
+export SYNTH_NETLIST_FILES = $(KME_NETLIST)
+export VERILOG_FILES       = $(KME_NETLIST)
+export SDC_FILE            = $(KME_ROOT)/syn/kme.sdc
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+export CORNER  = WC
+export CORNERS = WC BC
+
+# -----------------------------------------------------------------------------
+# Macros
+# -----------------------------------------------------------------------------
+KME_MACROS = fakeram7_64x256 fakeram7_256x32 fakeram7_128x64
+
+export ADDITIONAL_LEFS = $(foreach m,$(KME_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(KME_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# -----------------------------------------------------------------------------
+# Floorplan
+# -----------------------------------------------------------------------------
+# 86 macros take about 127,000 um2 with halos of 2 um, and the cells about
+# 73,000 um2 before buffering.
+export DIE_AREA      = 0 0 580 580
+export CORE_AREA     = 5 5 575 575
+export PLACE_DENSITY = 0.55
+
+# -----------------------------------------------------------------------------
+# Hooks
+# -----------------------------------------------------------------------------
+# The reset is timed from clock tree synthesis on, once placement has
+# buffered it. The figures of make pnr are written at the end of the flow.
+export PRE_CTS_TCL           = $(KME_ROOT)/syn/kme_reset.sdc
+export POST_FINAL_REPORT_TCL = $(KME_ROOT)/syn/layout_figures.tcl
