@@ -68,7 +68,13 @@ set die_area  [expr {[$die dx] * $to_um * [$die dy] * $to_um}]
 set core_area [expr {[$core dx] * $to_um * [$core dy] * $to_um}]
 
 puts $figures_file "cells                $cells"
-puts $figures_file "registers            [llength [all_registers -cells]]"
+set registers 0
+foreach register [all_registers -cells] {
+  if {![string match fakeram* [get_property [get_property $register liberty_cell] name]]} {
+    incr registers
+  }
+}
+puts $figures_file "registers            $registers"
 puts $figures_file "macros               $macros"
 puts $figures_file "die_um               [format %.1f [expr {[$die dx] * $to_um}]] x [format %.1f [expr {[$die dy] * $to_um}]]"
 puts $figures_file "die_area_um2         [format %.0f $die_area]"
@@ -77,3 +83,12 @@ puts $figures_file "cell_area_um2        [format %.0f $cell_area]"
 puts $figures_file "macro_area_um2       [format %.0f $macro_area]"
 puts $figures_file "utilization          [format %.3f [expr {$cell_area / ($core_area - $macro_area)}]]"
 close $figures_file
+
+# -----------------------------------------------------------------------------
+# Worst paths per corner
+# -----------------------------------------------------------------------------
+set paths_file $::env(REPORTS_DIR)/kme_paths.rpt
+report_checks -path_delay max -corner WC -group_path_count 5 -format end > $paths_file
+report_checks -path_delay min -corner BC -group_path_count 5 -format end >> $paths_file
+report_checks -path_delay max -corner WC -fields {fanout} > $::env(REPORTS_DIR)/kme_worst_setup.rpt
+report_checks -path_delay min -corner BC -fields {fanout} > $::env(REPORTS_DIR)/kme_worst_hold.rpt
