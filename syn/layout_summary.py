@@ -45,9 +45,15 @@ if not drc_file.is_file():
     sys.exit(1)
 drc_count = len(re.findall(r'^\s*violation type:', drc_file.read_text(), re.M))
 figures['drc_violations'] = str(drc_count)
+# The router lists at most 20,000 violations, drawn from all that it found.
+if drc_count >= 20000:
+    figures['drc_violations'] = f'{drc_count} or more'
 
 for name in expected + ['drc_violations']:
-    print(f'{name:22s} {figures[name]}')
+    value = figures[name]
+    if re.fullmatch(r'-?\d+\.\d+', value):
+        value = f'{float(value):.1f}'
+    print(f'{name:22s} {value}')
 
 # Release checks
 failures = []
