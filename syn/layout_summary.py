@@ -51,7 +51,7 @@ if drc_count >= 20000:
 
 for name in expected + ['drc_violations']:
     value = figures[name]
-    if re.fullmatch(r'-?\d+\.\d+', value):
+    if name.endswith('_ps') and re.fullmatch(r'-?\d+\.\d+', value):
         value = f'{float(value):.1f}'
     print(f'{name:22s} {value}')
 
