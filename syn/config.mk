@@ -41,6 +41,14 @@ export CORE_AREA     = 5 5 575 575
 export PLACE_DENSITY = 0.55
 
 # -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+# Hold is repaired on estimated wires, and the routed wires then took up to
+# 5 ps of it at the fast corner, in the issue stage of the search. The margin
+# of 20 ps covers that, and setup at the slow corner has some 300 ps to spare.
+export HOLD_SLACK_MARGIN = 20
+
+# -----------------------------------------------------------------------------
 # Hooks
 # -----------------------------------------------------------------------------
 # The reset is timed from clock tree synthesis on, once placement has
