@@ -43,9 +43,9 @@ export PLACE_DENSITY = 0.55
 # -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------
-# Hold is repaired on estimated wires, and the routed wires then took up to
-# 5 ps of it at the fast corner, in the issue stage of the search. The margin
-# of 20 ps covers that, and setup at the slow corner has some 300 ps to spare.
+# Hold is repaired on estimated wires, which the routed wires can undercut by
+# several ps at the fast corner, so repair aims 20 ps above zero. Setup at the
+# slow corner has about 300 ps to spare.
 export HOLD_SLACK_MARGIN = 20
 
 # -----------------------------------------------------------------------------
