@@ -34,8 +34,8 @@ export GDS_ALLOW_EMPTY  = fake.*
 # -----------------------------------------------------------------------------
 # Floorplan
 # -----------------------------------------------------------------------------
-# 86 macros take about 127,000 um2 with halos of 2 um, and the cells about
-# 73,000 um2 before buffering.
+# The 86 macros take about 127,000 um2, 154,000 um2 with their halos, and the
+# cells about 73,000 um2 before buffering.
 export DIE_AREA      = 0 0 580 580
 export CORE_AREA     = 5 5 575 575
 export PLACE_DENSITY = 0.55
