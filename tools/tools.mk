@@ -34,3 +34,6 @@ export SIM_LINT_TEMPLATE
 # assertion every cycle otherwise floods the log until the cycle watchdog
 SIM_STOP_OPTIONS := --stop-after-errors 100
 export SIM_STOP_OPTIONS
+# Layout: the OpenROAD flow run by laypnr on a synthesized netlist
+PNR_TOOL := laypnr
+PNR_RUN  := bash tools/pnr.sh
