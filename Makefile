@@ -11,12 +11,13 @@ RTL_LIST   := rtl/kme.f
 UNIT_LIST  := $(sort $(wildcard dv/tests/unit_*.list))
 TOP_LIST   := dv/tests/top.list
 
-.PHONY: all check lint test test-unit test-top test-long test-verilator inputs model-test elab synth mutants clean
+.PHONY: all check lint test test-unit test-top test-long test-verilator coverage inputs model-test elab synth \
+  mutants clean
 
 all: check
 
 # The command that continuous integration runs
-check: lint test test-verilator elab mutants
+check: lint test test-verilator coverage elab mutants
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on the shipped file list
@@ -54,6 +55,12 @@ test-verilator: inputs
 	$(BUILD)/verilator/Vtb_top +test=cif +gen=noise +verilator+seed+13 > $(BUILD)/verilator_run.log 2>&1 \
 	  || (tail -20 $(BUILD)/verilator_run.log; exit 1)
 	grep -q '^TEST PASSED' $(BUILD)/verilator_run.log && echo "Verilator build of the testbench: TEST PASSED"
+
+# Line and branch coverage of the shipped RTL over every unit list and the
+# top-level list, each bench built once by Verilator
+coverage: inputs
+	python3 dv/coverage/run_coverage.py --build $(BUILD)/coverage --jobs $(JOBS) \
+	  $(UNIT_LIST) $(TOP_LIST)
 
 model-test:
 	bash dv/model/model_test.sh $(BUILD)/model
