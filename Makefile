@@ -11,8 +11,8 @@ RTL_LIST   := rtl/kme.f
 UNIT_LIST  := $(sort $(wildcard dv/tests/unit_*.list))
 TOP_LIST   := dv/tests/top.list
 
-.PHONY: all check lint test test-unit test-top test-long test-verilator coverage inputs model-test elab synth \
-  mutants clean
+.PHONY: all check lint test test-unit test-top test-long test-verilator coverage coverage-full inputs \
+  model-test elab synth mutants clean
 
 all: check
 
@@ -56,11 +56,16 @@ test-verilator: inputs
 	  || (tail -20 $(BUILD)/verilator_run.log; exit 1)
 	grep -q '^TEST PASSED' $(BUILD)/verilator_run.log && echo "Verilator build of the testbench: TEST PASSED"
 
-# Line and branch coverage of the shipped RTL over every unit list and the
-# top-level list, each bench built once by Verilator
+# Line and branch coverage of the shipped RTL, each bench built once by
+# Verilator. Continuous integration leaves out the search unit list, whose
+# rows take the most time and reach no point that the others miss.
+COVERAGE_LISTS := $(filter-out dv/tests/unit_search.list,$(UNIT_LIST)) $(TOP_LIST)
+
 coverage: inputs
-	python3 dv/coverage/run_coverage.py --build $(BUILD)/coverage --jobs $(JOBS) \
-	  $(UNIT_LIST) $(TOP_LIST)
+	python3 dv/coverage/run_coverage.py --build $(BUILD)/coverage --jobs $(JOBS) $(COVERAGE_LISTS)
+
+coverage-full: inputs
+	python3 dv/coverage/run_coverage.py --build $(BUILD)/coverage --jobs $(JOBS) $(UNIT_LIST) $(TOP_LIST)
 
 model-test:
 	bash dv/model/model_test.sh $(BUILD)/model

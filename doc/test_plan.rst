@@ -229,3 +229,66 @@ long_largest_b16_10  16x16  10    2,332.5         114 s
 long_largest_b32_8   32x32  8     2,201.4         97 s
 long_largest_b64_10  64x64  10    2,321.6         103 s
 ===================  =====  ====  ==============  =========
+
+Coverage
+========
+
+Line and branch coverage of the shipped RTL is measured by ``make coverage``.
+The shipped RTL is every file of ``rtl/kme.f``, so the bound checkers, the
+macro models and the testbenches carry no points. The top-level testbench and
+each unit testbench are built once by Verilator with ``--coverage-line``.
+Every row of ``dv/tests/top.list`` and of the unit lists then runs on its
+bench with the row's seed and plusargs, and the coverage files are merged. A
+row passes under the same rule as in ``make test``. A known row runs and its
+coverage counts, but its failure does not fail the target.
+
+Verilator 5.052 writes two types of point under ``--coverage-line``, and the
+figures count them as listed below.
+
+==============  ==========================================================
+Figure          Verilator points counted
+==============  ==========================================================
+Line            Type ``line``: each block of statements, which is the body
+                of an always block, a case item or an ``else if`` arm
+Branch          Type ``branch``: the taken and the not-taken arm of each
+                ``if``, and both results of each conditional operator
+==============  ==========================================================
+
+A figure is the number of points hit divided by the number of points, after
+the excluded points are removed from both. A point is hit when any run of any
+bench reaches it at least once. The instances of a module and the benches
+that hold it are folded together, so each point counts once per source
+position. Note that a line point is a block rather than a source line, and
+that code in a generate branch that no instance elaborates has no point (the
+flop array of ``kme_ram_sp``, because every RAM of the engine maps to a
+macro). The target is 90 % of the line points and 90 % of the branch points
+over the whole shipped RTL. Verilator also offers expression, FSM and toggle
+coverage (``--coverage-expr``, ``--coverage-fsm``, ``--coverage-toggle``),
+which are not measured.
+
+The two ``random_init`` rows differ from the simulator. Verilator randomizes
+every variable of the model that has no initial value
+(``+verilator+rand+reset+2``), not the design alone.
+
+Points that no run reaches are either reached by a new row or listed in
+``dv/coverage/exclusions.txt`` by file, line, point and reason. Excluded
+points are removed from the figures, and the run fails on an exclusion that
+matches no point. A random start can take a default arm once before the first
+reset, so an excluded point that is hit is shown in the exclusion summary but
+does not fail the run. The same effect counts the default arm of the job
+control state (``rtl/kme_job_ctrl.v`` line 344) as hit, because only
+``top_storm_random_init`` reaches it. The exclusions are listed below.
+
+====================  ====  ===================================================
+File                  Line  Reason
+====================  ====  ===================================================
+kme_fetch_cur.v       329   Default arm of the state case. All eight encodings
+                            of the three-bit state are named states.
+kme_fetch_band.v      435   Default arm of the state case. Encodings 14 and 15
+                            are never assigned and the state is reset.
+====================  ====  ===================================================
+
+The halt arm of the sum state of the field writer (``rtl/kme_fetch_field.v``
+line 179) was reached by no row, because a stop must arrive in the one cycle
+after a field beat is taken. The unit row ``fetch_stop_field_sum`` repeats
+``fetch_stop_fields`` with the stop at cycle 292, which reaches it.

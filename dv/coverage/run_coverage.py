@@ -201,7 +201,6 @@ def main():
     history_path = os.path.join(args.build, 'durations.json')
     history = json.load(open(history_path)) if os.path.exists(history_path) else {}
     durations = {}
-
     start = time.time()
     failures = []
     passed = known = 0
@@ -254,7 +253,8 @@ def main():
         say(f'{word:28s} {row["name"]:40s} {seconds:7.1f} s  {log}')
     pool.shutdown()
     if not args.merge_only:
-        json.dump(durations, open(history_path, 'w'), indent=0, sort_keys=True)
+        history.update(durations)
+        json.dump(history, open(history_path, 'w'), indent=0, sort_keys=True)
         say(f'{known} listed known issues failed and were not counted')
         say(f'{passed} passed, {len(failures)} failed')
 
