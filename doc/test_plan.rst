@@ -259,9 +259,11 @@ the excluded points are removed from both. A point is hit when any run of any
 bench reaches it at least once. The instances of a module and the benches
 that hold it are folded together, so each point counts once per source
 position. Note that a line point is a block rather than a source line, and
-that code in a generate branch that no instance elaborates has no point (the
-flop array of ``kme_ram_sp``, because every RAM of the engine maps to a
-macro). The target is 90 % of the line points and 90 % of the branch points
+that code in a generate branch that no bench elaborates has no point. The
+flop array of ``kme_ram_sp`` has points only because its unit bench builds
+that branch, since every RAM of the engine maps to a macro. ``kme_top`` has
+no point at all, because it holds only instances and continuous assignments
+without a conditional operator. The target is 90 % of the line points and 90 % of the branch points
 over the whole shipped RTL. Verilator also offers expression, FSM and toggle
 coverage (``--coverage-expr``, ``--coverage-fsm``, ``--coverage-toggle``),
 which are not measured.
@@ -269,6 +271,45 @@ which are not measured.
 The two ``random_init`` rows differ from the simulator. Verilator randomizes
 every variable of the model that has no initial value
 (``+verilator+rand+reset+2``), not the design alone.
+
+The figures measured by ``make coverage`` are listed below. Every figure is
+taken after the exclusions.
+
+==========================  ==========  ========  ==========  ========
+File                             Lines    Line %    Branches  Branch %
+==========================  ==========  ========  ==========  ========
+kme_ctu_walk.v                     4/4     100.0         8/8     100.0
+kme_cur_buf.v                    12/12     100.0       34/34     100.0
+kme_fetch.v                        6/6     100.0       16/16     100.0
+kme_fetch_ar.v                   13/13     100.0       34/34     100.0
+kme_fetch_band.v                 20/20     100.0       58/58     100.0
+kme_fetch_cur.v                  14/14     100.0       44/44     100.0
+kme_fetch_field.v                14/14     100.0       24/24     100.0
+kme_fetch_rd.v                   12/12     100.0       40/40     100.0
+kme_job_ctrl.v                   15/15     100.0       54/54     100.0
+kme_pred.v                       13/13     100.0       54/54     100.0
+kme_pred_retire.v                17/17     100.0       34/34     100.0
+kme_ram_sp.v                       1/1     100.0         4/4     100.0
+kme_regs.v                       57/57     100.0       36/36     100.0
+kme_results.v                    16/16     100.0       44/44     100.0
+kme_results_store.v                5/5     100.0       14/14     100.0
+kme_reuse.v                      10/10     100.0       10/10     100.0
+kme_sad_array.v                  15/15     100.0       30/30     100.0
+kme_search.v                     20/20     100.0       42/42     100.0
+kme_search_ctu.v                 20/20     100.0       28/28     100.0
+kme_search_ctx.v                 34/34     100.0       82/82     100.0
+kme_search_ctx_geom.v              6/6     100.0       10/10     100.0
+kme_search_ctx_pred.v              4/4     100.0       14/14     100.0
+kme_search_dispatch.v            20/20     100.0       22/22     100.0
+kme_search_issue.v               15/15     100.0       70/70     100.0
+kme_search_vcost.v                 1/1     100.0         0/0         -
+kme_search_visited.v               8/8     100.0         6/6     100.0
+kme_top.v                          0/0         -         0/0         -
+kme_window.v                       7/7     100.0       28/28     100.0
+kme_window_align.v                 0/0         -       22/22     100.0
+kme_window_guard.v                 8/8     100.0       20/20     100.0
+Total                          387/387     100.0     882/882     100.0
+==========================  ==========  ========  ==========  ========
 
 Points that no run reaches are either reached by a new row or listed in
 ``dv/coverage/exclusions.txt`` by file, line, point and reason. Excluded
@@ -292,3 +333,25 @@ The halt arm of the sum state of the field writer (``rtl/kme_fetch_field.v``
 line 179) was reached by no row, because a stop must arrive in the one cycle
 after a field beat is taken. The unit row ``fetch_stop_field_sum`` repeats
 ``fetch_stop_fields`` with the stop at cycle 292, which reaches it.
+
+``make coverage``, which continuous integration runs, leaves out the search
+unit list, and ``make coverage-full`` runs every list. The other lists reach
+every point without it, as the table shows. The search bench is compiled
+unoptimized because Verilator inlines each call of its module tasks into one
+function, which gcc did not finish optimizing in ten minutes of processor
+time. Unoptimized, the 61 search rows that were run took 3 to 75 s of
+processor time each and 1,599 s in all, against 2,636 s for the 134
+top-level rows that report their time.
+
+``make coverage`` with eight jobs, started from an empty build folder, ran
+its 229 rows in 1,776 s of wall time and 4,051 s of processor time, of which
+the runs took 2,665 s and the builds of the twelve benches most of the rest.
+Other work kept the load average of the eight-core machine between 15 and 30
+during the run, so the wall time is an upper bound. ``make coverage-full``
+was not run as a whole.
+
+The two simulators draw different ``$urandom`` streams from the same seed,
+so the randomized choices of a top-level row, such as the cost table of the
+quality rows, differ between them. ``top_quality_pan`` fails in both, at
+1.148 of the exhaustive search in the simulator and 1.146 in Verilator, and
+``top_quality_pan_mandelbrot`` gives 1.030 and 1.028.
