@@ -237,8 +237,9 @@ Line and branch coverage of the shipped RTL is measured by ``make coverage``.
 The shipped RTL is every file of ``rtl/kme.f``, so the bound checkers, the
 macro models and the testbenches carry no points. The top-level testbench and
 each unit testbench are built once by Verilator with ``--coverage-line``.
-Every row of ``dv/tests/top.list`` and of the unit lists then runs on its
-bench with the row's seed and plusargs, and the coverage files are merged. A
+Every row of ``dv/tests/top.list`` and of the unit lists, except the search
+unit list, then runs on its bench with the row's seed and plusargs, and the
+coverage files are merged. A
 row passes under the same rule as in ``make test``. A known row runs and its
 coverage counts, but its failure does not fail the target.
 
@@ -263,8 +264,8 @@ that code in a generate branch that no bench elaborates has no point. The
 flop array of ``kme_ram_sp`` has points only because its unit bench builds
 that branch, since every RAM of the engine maps to a macro. ``kme_top`` has
 no point at all, because it holds only instances and continuous assignments
-without a conditional operator. The target is 90 % of the line points and 90 % of the branch points
-over the whole shipped RTL. Verilator also offers expression, FSM and toggle
+without a conditional operator. The target is 90 % of the line points and
+90 % of the branch points over the whole shipped RTL. Verilator also offers expression, FSM and toggle
 coverage (``--coverage-expr``, ``--coverage-fsm``, ``--coverage-toggle``),
 which are not measured.
 
