@@ -340,16 +340,18 @@ unit list, and ``make coverage-full`` runs every list. The other lists reach
 every point without it, as the table shows. The search bench is compiled
 unoptimized because Verilator inlines each call of its module tasks into one
 function, which gcc did not finish optimizing in ten minutes of processor
-time. Unoptimized, the 61 search rows that were run took 3 to 75 s of
-processor time each and 1,599 s in all, against 2,636 s for the 134
-top-level rows that report their time.
+time. Unoptimized, the 89 search rows took 3 to 238 s of processor time
+each and 2,775 s in all, against 2,636 s for the 134 top-level rows that
+report their time. Every search row passes in Verilator, and the figures
+with the search list added are the same.
 
 ``make coverage`` with eight jobs, started from an empty build folder, ran
 its 229 rows in 1,776 s of wall time and 4,051 s of processor time, of which
 the runs took 2,665 s and the builds of the twelve benches most of the rest.
 Other work kept the load average of the eight-core machine between 15 and 30
 during the run, so the wall time is an upper bound. ``make coverage-full``
-was not run as a whole.
+was not run as a whole. Its search rows were run on their own, with two
+jobs, on the same loaded machine.
 
 The two simulators draw different ``$urandom`` streams from the same seed,
 so the randomized choices of a top-level row, such as the cost table of the
