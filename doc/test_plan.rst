@@ -348,8 +348,9 @@ with the search list added are the same.
 ``make coverage`` with eight jobs, started from an empty build folder, ran
 its 229 rows in 1,776 s of wall time and 4,051 s of processor time, of which
 the runs took 2,665 s and the builds of the twelve benches most of the rest.
-Other work kept the load average of the eight-core machine between 15 and 30
-during the run, so the wall time is an upper bound. ``make coverage-full``
+Other work, two jobs of the search rows among it, kept the load average of
+the eight-core machine between 15 and 30 during the run, so the wall time is
+an upper bound. ``make coverage-full``
 was not run as a whole. Its search rows were run on their own, with two
 jobs, on the same loaded machine.
 
