@@ -817,11 +817,13 @@ Coverage
 Line and branch coverage of the shipped RTL is measured by ``make coverage``.
 The shipped RTL is every file of ``rtl/kme.f``, so the bound checkers, the
 macro models and the testbenches carry no points. The top-level testbench and
-each unit testbench are built once by Verilator with ``--coverage-line``.
+each unit testbench are built once by Verilator with ``--coverage-line`` and
+``--coverage-user``.
 Every row of ``dv/tests/top.list`` and of the unit lists, except the search
 unit list, then runs on its bench with the row's seed and plusargs, and the
-coverage files are merged. A
-row passes under the same rule as in ``make test``. A known row runs and its
+coverage files are merged. The bin report of the functional cover points
+(``dv/coverage/cover_report.py``) then runs on the merged file, and its
+failure fails the target. A row passes under the same rule as in ``make test``. A known row runs and its
 coverage counts, but its failure does not fail the target.
 
 Verilator 5.052 writes two types of point under ``--coverage-line``, and the

@@ -41,7 +41,7 @@ def build(bench, folder, threads, optimize):
     """Verilate, then compile with make, so that a later build with another
     job count finds its objects up to date."""
     flist, top, csrc = bench
-    commands = [['verilator', '--main', '--exe', '--timing', '--assert', '--coverage-line',
+    commands = [['verilator', '--main', '--exe', '--timing', '--assert', '--coverage-line', '--coverage-user',
                  '--x-initial', 'unique', '-Wno-fatal', '-Wno-lint', '-Wno-style',
                  '--top-module', top, '-Mdir', folder, CONFIG, '-f', flist]
                 + csrc.split() + ['-CFLAGS', optimize],
@@ -186,6 +186,8 @@ def main():
     parser.add_argument('--timeout', type=int, default=1800)
     parser.add_argument('--exclusions', default='dv/coverage/exclusions.txt')
     parser.add_argument('--target', type=float, default=90.0)
+    parser.add_argument('--cover-report', default='dv/coverage/cover_report.py',
+                        help='bin report of the functional cover points, run when tb_top is built')
     parser.add_argument('--merge-only', action='store_true',
                         help='report on the coverage files of an earlier run')
     args = parser.parse_args()
@@ -272,6 +274,12 @@ def main():
     failures += apply_exclusions(points, read_exclusions(args.exclusions))
     missed(points, os.path.join(args.build, 'missed.txt'))
     failures += report(points, args.target)
+
+    # Functional cover points of the top-level testbench
+    if any(bench[1] == 'tb_top' for bench in benches):
+        code = subprocess.run([sys.executable, args.cover_report, merged]).returncode
+        if code != 0:
+            failures.append('functional cover points: a bin is neither hit nor waived, or the file is unreadable')
 
     say(f'\nWall time {time.time() - start:.0f} s, points not hit in '
         f'{os.path.join(args.build, "missed.txt")}')
