@@ -38,6 +38,7 @@ TESTBENCH = [
     'dv/tb/kme_tb_stream.sv',
     'dv/tb/kme_tb_env.sv',
     'dv/tb/kme_tb_tests.sv',
+    'dv/tb/kme_tb_cover.sv',
     'dv/tb/tb_top.sv',
 ]
 MACROS = 'rtl/kme_macros.f'
@@ -60,6 +61,7 @@ def write_file_list(build, netlist, scan):
     with open(path, 'w') as handle:
         for folder in ('rtl/include', 'dv/model', 'dv/tb'):
             handle.write(f'+incdir+{folder}\n')
+        handle.write('+define+KME_TB_NETLIST\n')
         for model in cell_models():
             handle.write(model + '\n')
         handle.write(f'-f {MACROS}\n')

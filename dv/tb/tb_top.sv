@@ -92,6 +92,8 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Predictor answers
   // ---------------------------------------------------------------------------
+  // The gate-level netlist has no predictor unit to probe
+`ifndef KME_TB_NETLIST
   // Probes the predictor unit inside the design. Each query transfer is
   // answered exactly KME_PRED_LAT cycles later, and the scoreboard checks the
   // co-located vector of the answer against the field in memory.
@@ -135,6 +137,7 @@ module tb_top;
       end
     end
   end
+`endif
 
   // ---------------------------------------------------------------------------
   // Design
