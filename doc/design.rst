@@ -770,7 +770,11 @@ in every cycle, that the window and buffer return each tile
 answer returns ``KME_PRED_LAT`` cycles after the query, and that each
 neighborhood read is granted within 12 cycles of its request. The bound is
 proved by make formal (proof search_bound) and checked in the simulator for
-every search that meets these conditions.
+every search that meets these conditions. The design does not promise the
+12-cycle grant, because a neighborhood read gives way to the predictor points
+of the other contexts. Longer waits occur in some runs (the Verilator runs of
+top_b8_field_inplace, top_throughput_b8_noise_10 and top_sweep_slow_mem), so
+the bound does not cover every search.
 
 A search passes through the phases listed below. Each limit counts the
 cycles that the phase can last, so the limits add up to the bound.

@@ -280,9 +280,10 @@ verification work on the built design.
      - Low (a latency bound, no wrong result)
      - None. The completion bound (46 + 98 x CAP cycles for 8x8 and 16x16
        blocks) is proved only with every port ready in every cycle and each
-       neighborhood read granted within 12 cycles. The grant is assumed, and
-       ``a_load_wait`` checks it in every test while the port of the context
-       stays ready.
+       neighborhood read granted within 12 cycles. The grant is assumed. An
+       assertion of it in every test failed in three Verilator runs of the
+       coverage list, so the design does not keep it, and longer waits are
+       now counted by ``c_load_wait_over``.
      - The search_bound proof under its assumptions, and ``a_search_bound``
        for every search that meets them in simulation.
    * - Mutant row 59 fails an assertion in every cycle, and its log grew past

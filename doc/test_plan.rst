@@ -489,6 +489,11 @@ faults are deliberate test bugs, applied to a copy of the RTL only.
 
 The bound proof leaves two gaps. The 12-cycle grant of a neighborhood read is
 assumed, not proved, and the bound of 32x32 and 64x64 blocks is not proved.
+The grant is not a property of the design either. It was first checked by an
+assertion in every test, which failed in three Verilator runs of the coverage
+list (top_b8_field_inplace, top_throughput_b8_noise_10, top_sweep_slow_mem),
+so a longer wait is now only counted by the cover property
+``c_load_wait_over`` and leaves its search out of the bound check.
 The simulator checks the bound (``a_search_bound``) for every search in every
 test that met the proof's conditions from dispatch to report.
 

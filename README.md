@@ -6,7 +6,8 @@ window of each reference picture into on-chip SRAM, and runs a predictive
 diamond search for every block. One 16x16 SAD array evaluates one candidate per
 cycle, shared by four search contexts in round-robin order. Results leave as
 128-bit records on an AXI4-Stream port. The RTL is Verilog-2005 for one
-333 MHz clock on ASAP7.
+333 MHz clock on ASAP7. This is release 1.0 (register `VERSION` reads
+0x00000100).
 
 ## Block diagram
 
@@ -82,14 +83,31 @@ make check
 It runs `make lint` (Verilator -Wall and slang on the shipped file list),
 `make test` (the reference model's self-test, the unit testbenches and the
 top-level tests in the simulator), `make test-verilator` (the top-level
-testbench built by Verilator, with one scenario), `make elab` (the
-elaboration check of synthesis, which refuses latches, loops, and undriven or
-multiply driven nets) and `make mutants` (the mutant table of dv/mutants).
-`make test-long` runs one 4096x2304 job per block size, which takes too long
-for every landing. `make synth` synthesizes the whole design at the slow
-corner and lists the ten worst paths. The commands of the simulation and
-synthesis tools are kept in tools/, whose README gives their versions. ffmpeg
-makes the test inputs (Debian package ffmpeg).
+testbench built by Verilator, with one scenario), `make coverage` (line and
+branch coverage of the shipped RTL and the functional cover points, with the
+top-level list and every unit list but the search one built and run in
+Verilator), `make elab` (the elaboration check of synthesis, which refuses
+latches, loops, and undriven or multiply driven nets), `make formal` (the
+SymbiYosys proofs of dv/formal with their planted faults) and `make mutants`
+(the simulated rows of the mutant table of dv/mutants).
+
+These targets run outside continuous integration, because each takes too long
+for every landing:
+
+| Target | What it runs |
+|---|---|
+| `make test-long` | One 4096x2304 job per block size |
+| `make coverage-full` | `make coverage` with the search unit list as well |
+| `make mutants-proofs` | The mutant rows proved equivalent by eqy or by a proof from reset |
+| `make synth` | Synthesis of the whole design at the slow corner, with the ten worst paths |
+| `make pnr` | Synthesis, then placement and routing of the whole kme_top in the OpenROAD flow, and a summary of its reports |
+| `make equiv` | The equivalence check of the synthesized netlist against the RTL, by units, and of a routed netlist (`ROUTED=`) against the synthesized one |
+| `make netsim` | Two top-level scenarios on a gate-level netlist (`NETLIST=`, the synthesized one by default) from unknown values, with X checks |
+
+The commands of the simulation, synthesis, layout and equivalence tools are
+kept in tools/, whose README gives their versions and the tool of each step.
+The layout settings and constraints are in syn/. ffmpeg makes the test inputs
+(Debian package ffmpeg).
 
 ## Measured results
 
@@ -110,35 +128,86 @@ averaged over CTU rows 1 and 2. The targets hold at 8 and at 10 bits.
 | Cycles per CTU, 4096x2304, one job per block size | | 2,201 to 4,267 | make test-long |
 | Mean best cost against exhaustive search, mandelbrot pan, mandelbrot zoom | 1.05 | 1.030, 1.015 | make test (top_quality_pan_mandelbrot, top_quality_zoom) |
 | Mean best cost against exhaustive search, testsrc2 pan | 1.05 | 1.148 (missed, see known issues) | make test (top_quality_pan) |
+| The same pan, co-located predictor off from frame 2 | 1.05 | 1.247 (missed) | make test (top_quality_pan_coloc_off) |
+| The same pan, spatial predictors off from frame 2 | 1.05 | 1.230 (missed) | make test (top_quality_pan_spatial_off) |
 | Fetch read rate at 3840x256, latency 100 to 300, 32 reads in flight | | 9.8 bytes per cycle at 8 bits, 19.0 at 10 bits | make test (fetch_rate_8bit, fetch_rate_10bit) |
 | Loop from issue to best-cost update | 12 cycles | 11 cycles | make test (search checker) |
 | SAD array use, four contexts, 16x16 and 8x8 | | 63 %, 67 % | make test (search_util, search_b8_util) |
-| Setup slack at 333 MHz, slow corner, layout estimate | 0 ps or more | +101 ps, ten worst paths at 20 cells or fewer | make synth |
-| Setup slack of the netlist before any buffering | | -22 ps | make synth |
-| Cells, registers, area | | 538,958 cells, 88,796 registers, 199,420 um2 | make synth |
-| Mutant table, 50 rows | at most 2 waived | 37 killed, 2 proved equivalent, 2 waived, 9 retired | make mutants |
-| Tests | | 182 unit and 134 top-level tests pass, one top-level test is a listed known issue, model self-test 62 checks | make test |
+| Search completion bound, 8x8 and 16x16, read ports always ready | | 46 + 98 x CAP cycles from dispatch to report, proved | make formal (search_bound) |
+| Line coverage of the shipped RTL, two exclusions | 90 % | 100.0 % (387 of 387 points) | make coverage |
+| Branch coverage of the shipped RTL, two exclusions | 90 % | 100.0 % (882 of 882 points) | make coverage |
+| Functional cover points of the top-level list | every bin hit or waived | 102 bins, 99 hit, 3 waived with reasons | make coverage |
+| Formal proofs: ring hazard rule, no search context lost or duplicated, search completion bound | proved | all three proved by k-induction at full size, each planted fault found | make formal |
+| Mutant table, 96 rows | at most 2 waived | MUTANT_FIGURE | make mutants, make mutants-proofs |
+| Setup slack at 333 MHz, slow corner, routed | 0 ps or more | +294 ps, TNS 0 | make pnr |
+| Hold slack at the fast corner, routed | 0 ps or more | -0.6 ps on one endpoint (missed, see known issues) | make pnr |
+| Router DRC violations, unrouted nets | 0 | 0, 0 | make pnr |
+| Layout | | 580 x 580 um die, 86 macros, 771,436 cells (without fill, decap and tap), 88,748 registers, 0.481 utilization outside the macros | make pnr |
+| Setup slack of the synthesized netlist, layout estimate and before buffering | | +101 ps, -22 ps | make synth |
+| Cells, registers, area of the synthesized netlist | | 538,958 cells, 88,796 registers, 199,420 um2 | make synth |
+| Equivalence of the netlists with the RTL | proved | EQUIV_FIGURE | make equiv |
+| Gate-level runs from unknown values: one 352x288 job, an abort and a new job | pass | NETSIM_FIGURE | make netsim |
+| Tests | | 187 unit and 137 top-level tests pass, three top-level tests are listed known issues, model self-test 66 checks | make test |
+| Wall time of the continuous integration run | 30 minutes | CI_FIGURE | .ci/run |
 
 ## Known issues
 
 The known issues are listed below, each with its reason.
 
-- The testsrc2 pan sequence reaches 1.148 of the exhaustive mean best cost
-  against the 1.05 target (top_quality_pan, listed as known). The records
-  match the model, so the miss is the search itself. Blocks of the first
-  block row and around the moving overlay of testsrc2 stop in local minima
-  of the diamond search, and the left and co-located predictors carry the
-  same wrong vectors to their neighbors and to the next frame. Two changes
-  within the required search order were tried in the model: a cap of 32
-  (1.149, so every search already converges) and steeper vector-cost tables
-  (best 1.111). Without spatial predictors the figure is 1.464. The mandelbrot
-  pan and zoom meet the target.
-- Timing is met only by the synthesis estimate of the layout, with 101 ps to
-  spare. The worst paths left are the window aligner's sample select (20
-  cells, fanout 211). Place and route (make pnr) is not built, so no routed
-  slack, hold check or equivalence proof exists.
-- Line and branch coverage, the formal proofs and make pnr are not in the
-  flow yet.
+- The testsrc2 pan reaches 1.148 of the exhaustive mean best cost against the
+  1.05 target (top_quality_pan, listed as known). The co-located path is not
+  the cause: every co-located answer of the design equals the field entry
+  read back from memory, and with the co-located predictor off from frame 2
+  the figure is 1.247 (top_quality_pan_coloc_off, listed as known), with the
+  spatial predictors off 1.230 (top_quality_pan_spatial_off, listed as
+  known). On blocks whose content moves with the pan the search reaches the
+  exhaustive cost. The excess lies in the fifth of the blocks that hold the
+  source's own animation (the frame counter, a moving gradient band, small
+  moving squares and noise tiles), where the predictors offer vectors that do
+  not fit and the diamond search stops in local minima. Three rules for the
+  predicted vector, and the predicted vector as an extra predictor, were
+  tried in the model, and none improved the figure, so the rule is unchanged.
+  The testsrc2 crop moves (4, 2) and (4, 4) in alternate frames, because the
+  crop rounds the row offset to even on a 4:2:0 source. The mandelbrot pan and
+  zoom meet the target.
+- The routed layout misses hold at the fast corner by 0.6 ps on one endpoint
+  (u_cur_buf.fifo_row_reg[4][0], from u_fetch.u_rd.out_row_reg[0]), so
+  `make pnr` exits with an error. Setup, routing and DRC are met. The first
+  layout missed hold by 5.3 ps on 24 endpoints, and a hold margin of 20 ps
+  from global routing on gave the figure above. A hold repair after routing
+  has not been tried.
+- ROUTED_ISSUE
+- `make pnr` takes about 70 minutes of stage time and up to 11.3 GB, and runs
+  outside continuous integration. A change to syn/config.mk or its hooks
+  needs build/pnr removed before the next run.
+- `make equiv` proves the flat netlist through a second synthesis that keeps
+  ten units in place, because one proof of the flat netlist against the RTL
+  had no answer after 38 minutes.
+- The netlist runs cover only jobs of 16x16 blocks with one reference and no
+  predictors or field, so the second reference, the predictors and the field
+  do not run at gate level. Their 16,056 flops without a reset stay unknown
+  and are listed in dv/netsim/x_allowed.txt. Every flop with a reset is
+  checked known.
+- The search completion bound is proved for 8x8 and 16x16 blocks only, with
+  every read port ready in every cycle and each neighborhood read granted
+  within 12 cycles, which is assumed. The design does not keep that grant in
+  every case (three Verilator runs of the coverage list wait longer), so the
+  bound does not cover every search. The point issue skips a context whose window port is not
+  ready and moves its pointer past it, so a context's predictor point can
+  wait longer than its share when the two window ports are ready at
+  different times.
+- The ring hazard proof follows ring columns, not rows, and assumes the
+  fetch engine's and the search controller's contracts at the window's ports,
+  which the bound checker checks in every test.
+- MUTANT_ISSUE
+- The three "outside the window" bins of the spatial predictors are waived,
+  because a spatial predictor is a neighbor's final vector of the same job,
+  which its own search kept inside the same window.
+- `make coverage` leaves out the search unit list, which `make coverage-full`
+  runs. The other lists reach every point, and Verilator compiles the search
+  bench unoptimized. The simulator and Verilator draw different random
+  streams, so the randomized settings of top-level rows differ between them
+  (the testsrc2 pan gives 1.146 in Verilator).
 - The four reuse register arrays take more than half of the gates by the
   rough count that synthesis prints, and are the first candidate for area
   work.
