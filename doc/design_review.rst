@@ -349,3 +349,20 @@ verification work on the built design.
      - None. These registers are listed in ``dv/netsim/x_allowed.txt``, and
        every flop of a register with a reset is checked known.
      - make netsim.
+   * - The routed layout of the whole engine misses hold at the fast corner.
+       The first layout failed 24 endpoints by up to 5.3 ps
+       (u_search.u_issue.s4_cur_reg), with a clock tree skew of 248 ps.
+     - Medium
+     - A hold margin of 20 ps from global routing on. One endpoint still
+       fails by 0.6 ps (u_cur_buf.fifo_row_reg[4][0]). A hold repair after
+       routing was not tried, and the miss is a listed known issue.
+     - make pnr, which prints the hold slack of the fast corner and fails on
+       it.
+   * - The halt arm of the field writer's sum state (kme_fetch_field) was
+       reached by no test, because a stop must arrive in the one cycle after
+       a field beat is taken.
+     - Low
+     - The unit row fetch_stop_field_sum stops the fetch engine in that
+       cycle.
+     - make coverage, in which every line and branch point of the shipped
+       RTL is hit or excluded with its reason.
