@@ -138,15 +138,15 @@ averaged over CTU rows 1 and 2. The targets hold at 8 and at 10 bits.
 | Branch coverage of the shipped RTL, two exclusions | 90 % | 100.0 % (882 of 882 points) | make coverage |
 | Functional cover points of the top-level list | every bin hit or waived | 102 bins, 99 hit, 3 waived with reasons | make coverage |
 | Formal proofs: ring hazard rule, no search context lost or duplicated, search completion bound | proved | all three proved by k-induction at full size, each planted fault found | make formal |
-| Mutant table, 96 rows | at most 2 waived | MUTANT_FIGURE | make mutants, make mutants-proofs |
+| Mutant table, 96 rows | at most 2 waived, no survivor | 74 killed, 7 proved equivalent, 2 waived, 12 retired, 1 survivor (row 78, see known issues) | make mutants, make mutants-proofs |
 | Setup slack at 333 MHz, slow corner, routed | 0 ps or more | +294 ps, TNS 0 | make pnr |
 | Hold slack at the fast corner, routed | 0 ps or more | -0.6 ps on one endpoint (missed, see known issues) | make pnr |
 | Router DRC violations, unrouted nets | 0 | 0, 0 | make pnr |
 | Layout | | 580 x 580 um die, 86 macros, 771,436 cells (without fill, decap and tap), 88,748 registers, 0.481 utilization outside the macros | make pnr |
 | Setup slack of the synthesized netlist, layout estimate and before buffering | | +101 ps, -22 ps | make synth |
 | Cells, registers, area of the synthesized netlist | | 538,958 cells, 88,796 registers, 199,420 um2 | make synth |
-| Equivalence of the netlists with the RTL | proved | EQUIV_FIGURE | make equiv |
-| Gate-level runs from unknown values: one 352x288 job, an abort and a new job | pass | NETSIM_FIGURE | make netsim |
+| Equivalence with the RTL: 11 units, the flat synthesized netlist, the routed netlist | proved | all proved, 7 minutes with the routed netlist | make equiv (ROUTED=) |
+| Gate-level runs from unknown values: one 352x288 job, an abort and a new job | pass | 2 of 2 pass on the synthesized and on the routed netlist, 41,255 and 15,265 cycles | make netsim (NETLIST=) |
 | Tests | | 187 unit and 137 top-level tests pass, three top-level tests are listed known issues, model self-test 66 checks | make test |
 | Wall time of the continuous integration run | 30 minutes | CI_FIGURE | .ci/run |
 
@@ -176,7 +176,6 @@ The known issues are listed below, each with its reason.
   layout missed hold by 5.3 ps on 24 endpoints, and a hold margin of 20 ps
   from global routing on gave the figure above. A hold repair after routing
   has not been tried.
-- ROUTED_ISSUE
 - `make pnr` takes about 70 minutes of stage time and up to 11.3 GB, and runs
   outside continuous integration. A change to syn/config.mk or its hooks
   needs build/pnr removed before the next run.
@@ -199,7 +198,17 @@ The known issues are listed below, each with its reason.
 - The ring hazard proof follows ring columns, not rows, and assumes the
   fetch engine's and the search controller's contracts at the window's ports,
   which the bound checker checks in every test.
-- MUTANT_ISSUE
+- Mutant row 78 (the reset value of the search unit's stream mode register)
+  survives. make mutants reports it as a listed known issue without failing.
+  job_clear reloads the register before every job, so no test sees it, and a
+  proof from reset over the search unit with the SAD array and reuse
+  registers cut did not hold, because it compares operands that those blocks
+  read only with their valid. Rows 51 and 91 are proved from a reset cycle with
+  SymbiYosys rather than eqy, because eqy starts from an arbitrary state. The
+  proved rows run in make mutants-proofs, outside continuous integration,
+  because row 91 alone takes about 12 minutes. kme_ram_sp has no live row and
+  kme_search_vcost one, because the fixed operator list has no further line in
+  either file.
 - The three "outside the window" bins of the spatial predictors are waived,
   because a spatial predictor is a neighbor's final vector of the same job,
   which its own search kept inside the same window.
