@@ -298,9 +298,11 @@ verification work on the built design.
        survives every test, because job_clear reloads the register before
        every job.
      - Low
-     - None, as no test can observe it. An equivalence proof from reset is
-       being added.
-     - equivalence proof from reset, see the mutant table
+     - None, as no test can observe it. A proof from reset over the search
+       unit with the SAD array and reuse registers cut did not hold, because
+       it compares operands that those blocks read only with their valid. The
+       row is a listed known issue.
+     - make mutants, which reports the row as a listed known issue.
    * - The testsrc2 pan (top_quality_pan, make test) reaches 1.148 against the
        quality target of 1.05.
      - Missed target
