@@ -148,7 +148,7 @@ averaged over CTU rows 1 and 2. The targets hold at 8 and at 10 bits.
 | Equivalence with the RTL: 11 units, the flat synthesized netlist, the routed netlist | proved | all proved, 7 minutes with the routed netlist | make equiv (ROUTED=) |
 | Gate-level runs from unknown values: one 352x288 job, an abort and a new job | pass | 2 of 2 pass on the synthesized and on the routed netlist, 41,255 and 15,265 cycles | make netsim (NETLIST=) |
 | Tests | | 187 unit and 137 top-level tests pass, three top-level tests are listed known issues, model self-test 66 checks | make test |
-| Wall time of the continuous integration run | 30 minutes | CI_FIGURE | .ci/run |
+| Wall time of the continuous integration run, 8 cores, clean clone | 30 minutes | 17 min 44 s (make coverage 535 s, make formal about 2 min, make mutants about 1 min) | .ci/run |
 
 ## Known issues
 
@@ -220,7 +220,7 @@ The known issues are listed below, each with its reason.
 - The four reuse register arrays take more than half of the gates by the
   rough count that synthesis prints, and are the first candidate for area
   work.
-- slang reports four warnings (unused ports kept for the block's interfaces
-  and the results unit's idle, read by its checker). Verilator waives the same
+- slang reports three warnings (unused ports kept for the block's
+  interfaces and the results unit's idle, read by its checker). Verilator waives the same
   cases in rtl/lint/waivers.vlt.
 - The register port takes at most one write and one read every two cycles.
