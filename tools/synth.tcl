@@ -1,5 +1,5 @@
 # =============================================================================
-# synth.tcl : synthesis of the whole engine at the slow corner
+# synth.tcl : synthesis of one top level at the slow corner
 # =============================================================================
 # Arguments: output folder, file list, top module, modules kept in place
 # (optional, for the equivalence check by units).
@@ -54,7 +54,7 @@ synthesize -effort 2
 # -----------------------------------------------------------------------------
 # Results
 # -----------------------------------------------------------------------------
-write_netlist $out_dir/kme_top.v
+write_netlist $out_dir/$top.v
 report_wns -max
 report_tns -max
 report_wns -min

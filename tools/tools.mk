@@ -21,6 +21,8 @@ SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module kme_top
 ELAB_MACROS := fakeram7_64x256 fakeram7_256x32 fakeram7_128x64
 ELAB_CMD = $(SYN_TOOL) lint --top kme_top --rules chip --no-latches \
   $(foreach m,$(ELAB_MACROS),--blackbox $(m)) $(foreach m,$(ELAB_MACROS),rtl/macros/$(m).v) -f
+ELAB_FRAC_CMD = $(SYN_TOOL) lint --top kme_frac_top --rules chip --no-latches \
+  $(foreach m,$(ELAB_MACROS),--blackbox $(m)) $(foreach m,$(ELAB_MACROS),rtl/macros/$(m).v) -f
 
 export SIM_TEMPLATE
 export NETSIM_TEMPLATE
