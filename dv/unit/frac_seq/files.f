@@ -1,0 +1,6 @@
++incdir+rtl/include
+rtl/kme_frac_seq_geom.v
+rtl/kme_frac_seq_issue.v
+rtl/kme_frac_seq.v
+rtl/sva/kme_frac_seq_sva.sv
+dv/unit/frac_seq/tb_frac_seq.sv
