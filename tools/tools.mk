@@ -14,8 +14,8 @@ SIM_TEMPLATE := $(SIM_TOOL) sim -f {flist} {csrc} --top {top} --seed {seed} --ca
 # unknown values, with the cells' timing paths and checks off
 NETSIM_TEMPLATE := $(SIM_TOOL) sim -nospecify -f {flist} {csrc} --top {top} --seed {seed} --cache {cache} {plusargs}
 
-# Same run starting the design from a random two-state image
-SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module kme_top
+# Same run starting the named top from a random two-state image
+SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {module}
 
 # Elaboration check with the chip rules, latches refused
 ELAB_MACROS := fakeram7_64x256 fakeram7_256x32 fakeram7_128x64
