@@ -61,8 +61,16 @@ def run(row, build, timeout, build_check=False, stop_early=False):
         if not os.environ.get('SIM_STOP_OPTIONS'):
             return row, False, 'SIM_STOP_OPTIONS is not set', 0.0
         plusargs = os.environ['SIM_STOP_OPTIONS'] + ' ' + plusargs
-    if '+random_init' in plusargs.split():
-        plusargs = plusargs + ' ' + os.environ.get('SIM_RANDOM_INIT', '').format(seed=row['seed'])
+    # +random_init starts kme_top from a random image, +random_init=MODULE
+    # another top
+    words = plusargs.split()
+    module = 'kme_top' if '+random_init' in words else None
+    for word in words:
+        if word.startswith('+random_init='):
+            module = word.split('=', 1)[1]
+    if module:
+        plusargs = plusargs + ' ' + os.environ.get('SIM_RANDOM_INIT', '').format(seed=row['seed'],
+                                                                               module=module)
     command = template.format(flist=row['flist'], csrc=row['csrc'], top=row['top'],
                               seed=row['seed'], cache=os.path.join(build, 'cache', row['top']),
                               plusargs=plusargs)
