@@ -1,0 +1,29 @@
+# =============================================================================
+# frac_window.sby : sequencer window read and release proof
+# =============================================================================
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 5
+cover: mode cover
+cover: depth 16
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I . frac_window.sv kme_frac_seq.v kme_frac_seq_issue.v kme_frac_seq_geom.v --top fv_frac_window
+prep -flatten -top fv_frac_window
+memory_map
+opt -fast
+
+[files]
+../../../rtl/include/kme_defs.vh
+../../../rtl/include/kme_frac_defs.vh
+../../../rtl/kme_frac_seq.v
+../../../rtl/kme_frac_seq_issue.v
+../../../rtl/kme_frac_seq_geom.v
+frac_window.sv
