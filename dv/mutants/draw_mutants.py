@@ -52,6 +52,10 @@ TEST_OF = {
     'fetch_field': 'fetch_fields', 'window': 'unit_window', 'cur_buf': 'unit_cur_buf',
     'sad': 'unit_sad_s1', 'reuse': 'unit_reuse_s1', 'search': 'search_random_s1',
     'dispatch': 'dispatch_random_s1', 'pred': 'pred_random_s1', 'results': 'unit_results_s1',
+    'frac_regs': 'unit_frac_regs', 'frac_input': 'unit_frac_input', 'frac_seq': 'frac_seq_random_s1',
+    'frac_interp': 'unit_frac_interp_s1', 'frac_satd': 'unit_frac_satd_s1',
+    'frac_lane': 'unit_frac_lane_random_s1', 'frac_bi': 'unit_frac_bi_random_s1',
+    'frac_results': 'frac_results_s1',
 }
 
 UNIT_OF = {
@@ -60,6 +64,9 @@ UNIT_OF = {
     'kme_cur_buf': 'cur_buf', 'kme_sad': 'sad', 'kme_reuse': 'reuse',
     'kme_search': 'search', 'kme_search_dispatch': 'dispatch', 'kme_pred': 'pred',
     'kme_fetch_field': 'fetch_field', 'kme_results': 'results',
+    'kme_frac_regs': 'frac_regs', 'kme_frac_input': 'frac_input', 'kme_frac_seq': 'frac_seq',
+    'kme_frac_interp': 'frac_interp', 'kme_frac_satd': 'frac_satd', 'kme_frac_hadamard8': 'frac_satd',
+    'kme_frac_lane': 'frac_lane', 'kme_frac_bi': 'frac_bi', 'kme_frac_results': 'frac_results',
 }
 
 
@@ -79,7 +86,7 @@ def test_of(path):
 def candidate_lines(rtl_dir):
     control, data = [], []
     for name in sorted(os.listdir(rtl_dir)):
-        if not name.endswith('.v') or name == 'kme_top.v':
+        if not name.endswith('.v') or name in ('kme_top.v', 'kme_frac_top.v'):
             continue
         path = os.path.join(rtl_dir, name)
         if unit_of(path) is None:
@@ -239,7 +246,7 @@ def main():
     if args.relocate:
         rows = relocate(rows)
         with open(args.table, 'w', newline='') as handle:
-            writer = csv.DictWriter(handle, fieldnames=fields)
+            writer = csv.DictWriter(handle, fieldnames=fields, lineterminator='\n')
             writer.writeheader()
             writer.writerows(rows)
         return 0
@@ -285,7 +292,7 @@ def main():
         next_id += 1
 
     with open(args.table, 'w', newline='') as handle:
-        writer = csv.DictWriter(handle, fieldnames=fields)
+        writer = csv.DictWriter(handle, fieldnames=fields, lineterminator='\n')
         writer.writeheader()
         writer.writerows(rows)
     print(f'{len(drawn)} lines drawn, table has {len(rows)} rows')

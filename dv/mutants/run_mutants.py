@@ -200,7 +200,7 @@ def main():
         for row in rows:
             row['result'] = outcome_of.get(row['id'], row['result'])
         with open(args.table, 'w', newline='') as handle:
-            writer = csv.DictWriter(handle, fieldnames=list(rows[0].keys()))
+            writer = csv.DictWriter(handle, fieldnames=list(rows[0].keys()), lineterminator='\n')
             writer.writeheader()
             writer.writerows(rows)
     sys.exit(1 if failed else 0)
