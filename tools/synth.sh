@@ -15,4 +15,4 @@ if [ "$status" -ne 0 ]; then
   echo "synthesis failed with status $status"
   exit 1
 fi
-python3 tools/synth_summary.py "$out_dir/synth.log" | tee "$out_dir/summary.txt"
+python3 tools/synth_summary.py "$out_dir/synth.log" "$top" | tee "$out_dir/summary.txt"

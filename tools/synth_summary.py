@@ -15,12 +15,13 @@ import re
 import sys
 
 text = open(sys.argv[1]).read()
+top_name = sys.argv[2] if len(sys.argv) > 2 else 'kme_top'
 patterns = {
     'estimate': r'the clock of (\d+) ps is (met|missed) (?:with|by) (-?[0-9.]+) ps',
     'wns_ps': r'^wns (-?[0-9.]+)',
     'tns_ps': r'^tns (-?[0-9.]+)',
     'cells': r'^\s+(\d+)\s+[0-9.]+ cells',
-    'area_um2': r"Chip area for module '\\kme_top': ([0-9.]+)",
+    'area_um2': r"Chip area for module '\\" + top_name + r"': ([0-9.]+)",
     'registers': r'FLOW-040\] \d+ cells, (\d+) of them registers',
 }
 found = {}
@@ -45,10 +46,10 @@ print(f'cells                {found["cells"][0]}')
 print(f'registers            {found["registers"][0]}')
 print(f'area_um2             {float(found["area_um2"][0]):.0f}')
 # Ten worst paths of the layout estimate of the top module
-top = re.search(r'^Module kme_top: period.*?(?=^Module |^Operators that were built|\Z)', text,
+top = re.search(r'^Module ' + top_name + r': period.*?(?=^Module |^Operators that were built|\Z)', text,
                 re.M | re.S)
 if not top:
-    print('missing report section: path estimate of kme_top')
+    print('missing report section: path estimate of ' + top_name)
     sys.exit(1)
 paths = []
 for block in re.split(r'^(?=Path from )', top.group(0), flags=re.M)[1:]:
@@ -60,7 +61,7 @@ for block in re.split(r'^(?=Path from )', top.group(0), flags=re.M)[1:]:
     paths.append((float(head.group(3)), head.group(1), head.group(2), len(cells),
                   max([int(pins) for pins in cells] or [0])))
 if not paths:
-    print('missing report section: no estimated paths of kme_top')
+    print('missing report section: no estimated paths of ' + top_name)
     sys.exit(1)
 paths.sort()
 print('worst estimated paths (slack ps, cells, largest fanout, start, end):')
