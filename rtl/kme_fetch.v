@@ -3,7 +3,9 @@
 // =============================================================================
 `include "kme_defs.vh"
 
-module kme_fetch (
+module kme_fetch #(
+    parameter FIELD = 1
+) (
     input wire clk,
     input wire rst_n,
     input wire job_clear,
@@ -262,7 +264,9 @@ module kme_fetch (
   wire [                5:0] band_lim   [0:1];
   wire [                4:0] band_edge  [0:1];
 
-  kme_fetch_cur u_cur (
+  kme_fetch_cur #(
+      .FIELD(FIELD)
+  ) u_cur (
       .clk            (clk),
       .rst_n          (rst_n),
       .job_clear      (job_clear),
@@ -517,13 +521,8 @@ module kme_fetch (
   assign cb_wr_en      = wr_en;
   assign cb_wr_data    = wr_data;
 
-  assign cl_wr_valid   = wr_valid[3];
-  assign cl_wr_slot    = wr_slot;
-  assign cl_wr_urow    = wr_row[1:0];
-  assign cl_wr_data    = wr_data[`KME_AXI_DATA_W-1:0];
-
   // ---------------------------------------------------------------------------
-  // Field write-back
+  // Field write-back and co-located rows
   // ---------------------------------------------------------------------------
   wire                       wr_bad_valid;
   wire [`KME_AXI_ADDR_W-1:0] wr_bad_addr;
@@ -531,51 +530,88 @@ module kme_fetch (
   wire [    FIELD_CNT_W-1:0] writes_outstanding;
   wire                       field_busy;
 
-  // Beats of a job without write-back are taken and dropped like beats
-  // under a stop
-  kme_fetch_field #(
-      .DEPTH(FIELD_WAIT),
-      .CNT_W(FIELD_CNT_W)
-  ) u_field (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .job_clear  (job_clear),
-      .halt       (halt || !prm_field_wr),
-      .prm_base   (prm_fwr_base),
-      .prm_pitch  (prm_field_pitch),
-      .fw_valid   (fw_valid),
-      .fw_ready   (fw_ready),
-      .fw_col     (fw_col),
-      .fw_row     (fw_row),
-      .fw_urow    (fw_urow),
-      .fw_strb    (fw_strb),
-      .fw_data    (fw_data),
-      .aw_addr    (m_axi_awaddr),
-      .aw_valid   (m_axi_awvalid),
-      .aw_ready   (m_axi_awready),
-      .w_data     (m_axi_wdata),
-      .w_strb     (m_axi_wstrb),
-      .w_valid    (m_axi_wvalid),
-      .w_ready    (m_axi_wready),
-      .b_resp     (m_axi_bresp),
-      .b_valid    (m_axi_bvalid),
-      .b_ready    (m_axi_bready),
-      .bad_valid  (wr_bad_valid),
-      .bad_addr   (wr_bad_addr),
-      .bad_resp   (wr_bad_resp),
-      .outstanding(writes_outstanding),
-      .busy       (field_busy)
-  );
+  generate
+    if (FIELD != 0) begin : g_field
+      assign cl_wr_valid = wr_valid[3];
+      assign cl_wr_slot  = wr_slot;
+      assign cl_wr_urow  = wr_row[1:0];
+      assign cl_wr_data  = wr_data[`KME_AXI_DATA_W-1:0];
 
-  assign m_axi_awid    = {`KME_AXI_ID_W{1'b0}};
-  assign m_axi_awlen   = 8'd0;
-  assign m_axi_awsize  = `KME_AXI_SIZE_32B;
-  assign m_axi_awburst = `KME_AXI_BURST_INCR;
-  assign m_axi_awlock  = 1'b0;
-  assign m_axi_awcache = `KME_AXI_CACHE;
-  assign m_axi_awprot  = `KME_AXI_PROT;
-  assign m_axi_awqos   = 4'd0;
-  assign m_axi_wlast   = 1'b1;
+      // Beats of a job without write-back are taken and dropped like beats
+      // under a stop
+      kme_fetch_field #(
+          .DEPTH(FIELD_WAIT),
+          .CNT_W(FIELD_CNT_W)
+      ) u_field (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .job_clear  (job_clear),
+          .halt       (halt || !prm_field_wr),
+          .prm_base   (prm_fwr_base),
+          .prm_pitch  (prm_field_pitch),
+          .fw_valid   (fw_valid),
+          .fw_ready   (fw_ready),
+          .fw_col     (fw_col),
+          .fw_row     (fw_row),
+          .fw_urow    (fw_urow),
+          .fw_strb    (fw_strb),
+          .fw_data    (fw_data),
+          .aw_addr    (m_axi_awaddr),
+          .aw_valid   (m_axi_awvalid),
+          .aw_ready   (m_axi_awready),
+          .w_data     (m_axi_wdata),
+          .w_strb     (m_axi_wstrb),
+          .w_valid    (m_axi_wvalid),
+          .w_ready    (m_axi_wready),
+          .b_resp     (m_axi_bresp),
+          .b_valid    (m_axi_bvalid),
+          .b_ready    (m_axi_bready),
+          .bad_valid  (wr_bad_valid),
+          .bad_addr   (wr_bad_addr),
+          .bad_resp   (wr_bad_resp),
+          .outstanding(writes_outstanding),
+          .busy       (field_busy)
+      );
+
+      assign m_axi_awid    = {`KME_AXI_ID_W{1'b0}};
+      assign m_axi_awlen   = 8'd0;
+      assign m_axi_awsize  = `KME_AXI_SIZE_32B;
+      assign m_axi_awburst = `KME_AXI_BURST_INCR;
+      assign m_axi_awlock  = 1'b0;
+      assign m_axi_awcache = `KME_AXI_CACHE;
+      assign m_axi_awprot  = `KME_AXI_PROT;
+      assign m_axi_awqos   = 4'd0;
+      assign m_axi_wlast   = 1'b1;
+    end else begin : g_no_field
+      // fw_ready stays low as in reset, because no field beat source is
+      // attached to an engine without the field path
+      assign cl_wr_valid        = 1'b0;
+      assign cl_wr_slot         = 2'd0;
+      assign cl_wr_urow         = 2'd0;
+      assign cl_wr_data         = {`KME_AXI_DATA_W{1'b0}};
+      assign fw_ready           = 1'b0;
+      assign m_axi_awid         = {`KME_AXI_ID_W{1'b0}};
+      assign m_axi_awaddr       = {`KME_AXI_ADDR_W{1'b0}};
+      assign m_axi_awlen        = 8'd0;
+      assign m_axi_awsize       = 3'd0;
+      assign m_axi_awburst      = 2'd0;
+      assign m_axi_awlock       = 1'b0;
+      assign m_axi_awcache      = 4'd0;
+      assign m_axi_awprot       = 3'd0;
+      assign m_axi_awqos        = 4'd0;
+      assign m_axi_awvalid      = 1'b0;
+      assign m_axi_wdata        = {`KME_AXI_DATA_W{1'b0}};
+      assign m_axi_wstrb        = {`KME_AXI_STRB_W{1'b0}};
+      assign m_axi_wlast        = 1'b0;
+      assign m_axi_wvalid       = 1'b0;
+      assign m_axi_bready       = 1'b0;
+      assign wr_bad_valid       = 1'b0;
+      assign wr_bad_addr        = {`KME_AXI_ADDR_W{1'b0}};
+      assign wr_bad_resp        = 2'd0;
+      assign writes_outstanding = {FIELD_CNT_W{1'b0}};
+      assign field_busy         = 1'b0;
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // First failed response of the job

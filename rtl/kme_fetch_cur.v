@@ -3,7 +3,9 @@
 // =============================================================================
 `include "kme_defs.vh"
 
-module kme_fetch_cur (
+module kme_fetch_cur #(
+    parameter FIELD = 1
+) (
     input wire clk,
     input wire rst_n,
     input wire job_clear,
@@ -167,6 +169,13 @@ module kme_fetch_cur (
   wire [ADDR_W-1:0] step_base;
   wire [ADDR_W-1:0] step_stride;
   wire [ADDR_W-1:0] step_sum;
+  wire              coloc;
+  wire              field_req;
+
+  // Without the field path both are constant, so the co-located walk is
+  // removed
+  assign coloc = (FIELD != 0) && prm_coloc;
+  assign field_req = (FIELD != 0) && req_field_reg;
 
   assign ctu_x = {2'b00, col_reg, 6'd0};
   assign ctu_y = {2'b00, row_reg, 6'd0};
@@ -182,7 +191,7 @@ module kme_fetch_cur (
   assign col_span = ncols_reg[5:0] - 6'd1;
   assign row_len = prm_ten_bit ? col_span[5:4] : {1'b0, col_span[5]};
   assign row_lim = prm_ten_bit ? {2'd0, col_span[3:0]} + 6'd1 : {1'b0, col_span[4:0]} + 6'd1;
-  assign slot_reads = nrows_reg + (prm_coloc ? {4'd0, nunits_reg} : 7'd0);
+  assign slot_reads = nrows_reg + (coloc ? {4'd0, nunits_reg} : 7'd0);
   assign slot_ok = !slot_full[slot_reg] && !wait_full_reg[slot_reg] && !busy_reg[slot_reg];
   assign fire = req_valid_reg && req_ready;
   assign fill_ok = busy_reg[fill_ptr_reg] && (cnt_reg[fill_ptr_reg] == 7'd0);
@@ -191,7 +200,7 @@ module kme_fetch_cur (
   // only selects between registers
   assign start_addr = anchor_reg + ctu_byte;
   assign step_base = (state_reg == ST_PREP) ? req_addr_reg : step_addr_reg;
-  assign step_stride = req_field_reg ? field_wide : pitch_wide;
+  assign step_stride = field_req ? field_wide : pitch_wide;
   assign step_sum = step_base + step_stride;
 
   assign desc_ready = (state_reg == ST_DESC) && !halt;
@@ -269,7 +278,7 @@ module kme_fetch_cur (
           req_row_next        = 6'd0;
           rows_addr_next      = start_addr;
           state_next          = ST_PREP;
-          if (prm_coloc) begin
+          if (coloc) begin
             req_field_next = 1'b1;
             req_addr_next  = field_anchor_reg + field_byte;
             req_len_next   = 2'd0;
@@ -286,12 +295,12 @@ module kme_fetch_cur (
       ST_PREP: begin
         req_valid_next = 1'b1;
         step_addr_next = step_sum;
-        state_next     = req_field_reg ? ST_FIELD : ST_ROWS;
+        state_next     = field_req ? ST_FIELD : ST_ROWS;
       end
 
       // Co-located unit rows go ahead of the samples of the same slot
       ST_FIELD: begin
-        if (fire) begin
+        if ((FIELD != 0) && fire) begin
           if (req_row_reg[2:0] + 3'd1 == nunits_reg) begin
             req_field_next = 1'b0;
             req_addr_next  = rows_addr_reg;
@@ -417,7 +426,7 @@ module kme_fetch_cur (
   assign req_len   = req_len_reg;
   assign req_row   = req_row_reg;
   assign req_slot  = slot_reg;
-  assign req_field = req_field_reg;
+  assign req_field = field_req;
   assign req_lim   = req_lim_reg;
 
   // Row flags of the walk are not needed, the row index is compared instead

@@ -3,20 +3,26 @@
 // =============================================================================
 `include "kme_defs.vh"
 
-module kme_job_ctrl (
+module kme_job_ctrl #(
+    parameter JOB_W      = `KME_JOB_W,
+    parameter TAG_LSB    = `KME_J_TAG_LSB,
+    parameter WIDTH_LSB  = `KME_J_WIDTH_LSB,
+    parameter HEIGHT_LSB = `KME_J_HEIGHT_LSB
+) (
     input wire clk,
     input wire rst_n,
 
     // From the register block
-    input  wire                  job_push,
-    input  wire [`KME_JOB_W-1:0] job_push_data,
-    output wire [           1:0] queue_level,
-    input  wire                  abort_req,
+    input  wire             job_push,
+    input  wire [JOB_W-1:0] job_push_data,
+    output wire [      1:0] queue_level,
+    input  wire             abort_req,
+    input  wire             end_flush,
 
     // Running job
-    output wire                  job_clear,
-    output wire                  job_stop,
-    output wire [`KME_JOB_W-1:0] job_active,
+    output wire             job_clear,
+    output wire             job_stop,
+    output wire [JOB_W-1:0] job_active,
 
     // Search CTU walk
     output wire                      search_ctu_valid,
@@ -66,40 +72,40 @@ module kme_job_ctrl (
   localparam [2:0] ST_RUN = 3'd1;  // job running
   localparam [2:0] ST_DONE = 3'd2;  // done trailer pending
   localparam [2:0] ST_DRAIN = 3'd3;  // stopped, waiting for fetch and search
-  localparam [2:0] ST_STOP_TRL = 3'd4;  // aborted or error trailer pending
+  localparam [2:0] ST_STOP_TRL = 3'd4;  // aborted, error or flushed trailer pending
   localparam [2:0] ST_FLUSH = 3'd5;  // flushed trailers of queued jobs
 
   localparam [1:0] LEVEL_EMPTY = 2'd0;
   localparam [1:0] LEVEL_ONE = 2'd1;
   localparam [1:0] LEVEL_FULL = 2'd2;
 
-  reg  [           2:0] state_reg;
-  reg  [           2:0] state_next;
+  reg  [      2:0] state_reg;
+  reg  [      2:0] state_next;
 
   // ---------------------------------------------------------------------------
   // Queue
   // ---------------------------------------------------------------------------
-  reg  [           1:0] level_reg;
-  reg  [           1:0] level_next;
-  reg                   head_reg;
-  reg                   head_next;
-  reg  [`KME_JOB_W-1:0] slot0_reg;
-  reg  [`KME_JOB_W-1:0] slot1_reg;
-  reg  [`KME_JOB_W-1:0] active_reg;
-  reg                   pop;
-  reg                   start;
-  wire                  push_ok;
-  wire                  tail;
-  wire [`KME_JOB_W-1:0] head_entry;
-  wire [          15:0] head_tag;
-  wire [          15:0] active_tag;
+  reg  [      1:0] level_reg;
+  reg  [      1:0] level_next;
+  reg              head_reg;
+  reg              head_next;
+  reg  [JOB_W-1:0] slot0_reg;
+  reg  [JOB_W-1:0] slot1_reg;
+  reg  [JOB_W-1:0] active_reg;
+  reg              pop;
+  reg              start;
+  wire             push_ok;
+  wire             tail;
+  wire [JOB_W-1:0] head_entry;
+  wire [     15:0] head_tag;
+  wire [     15:0] active_tag;
 
   // A push into a full queue is dropped. The register block never sends one.
   assign push_ok    = job_push & (level_reg != LEVEL_FULL);
   assign tail       = head_reg ^ level_reg[0];
   assign head_entry = head_reg ? slot1_reg : slot0_reg;
-  assign head_tag   = head_entry[`KME_J_TAG];
-  assign active_tag = active_reg[`KME_J_TAG];
+  assign head_tag   = head_entry[TAG_LSB+:16];
+  assign active_tag = active_reg[TAG_LSB+:16];
 
   always @(*) begin
     level_next = level_reg;
@@ -143,6 +149,8 @@ module kme_job_ctrl (
   reg  [                1:0] flush_left_next;
   reg                        drain_error_reg;
   reg                        drain_error_next;
+  reg                        drain_flush_reg;
+  reg                        drain_flush_next;
   reg                        abort_pend_reg;
   reg                        abort_pend_next;
   reg  [                1:0] abort_scope_reg;
@@ -205,6 +213,7 @@ module kme_job_ctrl (
     trl_status_next  = trl_status_reg;
     flush_left_next  = flush_left_reg;
     drain_error_next = drain_error_reg;
+    drain_flush_next = drain_flush_reg;
     abort_pend_next  = abort_pend_reg;
     abort_scope_next = abort_scope_reg;
     ev_done_next     = 1'b0;
@@ -240,36 +249,47 @@ module kme_job_ctrl (
             state_next       = ST_FLUSH;
             flush_left_next  = pend_scope;
             drain_error_next = 1'b0;
+            drain_flush_next = 1'b0;
           end else begin
             ev_aborted_next = 1'b1;
           end
         end else if (level_reg != LEVEL_EMPTY) begin
-          state_next = ST_RUN;
-          start      = 1'b1;
-          pop        = 1'b1;
-          clear_next = 1'b1;
-          stop_next  = 1'b0;
+          state_next       = ST_RUN;
+          start            = 1'b1;
+          pop              = 1'b1;
+          clear_next       = 1'b1;
+          stop_next        = 1'b0;
+          drain_flush_next = 1'b0;
         end
       end
 
-      // Abort wins over error and error over completion. An abort seen with
-      // completion is held until the done trailer is sent.
+      // Abort wins over error and error over end_flush. An abort seen with
+      // completion is held until the done trailer is sent, and an end_flush
+      // seen with completion is dropped.
       ST_RUN: begin
         if (abort_req & ~done_ok) begin
           state_next       = ST_DRAIN;
           stop_next        = 1'b1;
           flush_left_next  = level_reg;
           drain_error_next = 1'b0;
+          drain_flush_next = 1'b0;
         end else if (fetch_err_valid & ~abort_req) begin
           state_next       = ST_DRAIN;
           stop_next        = 1'b1;
           flush_left_next  = level_reg;
           drain_error_next = 1'b1;
+          drain_flush_next = 1'b0;
           ev_capture_next  = 1'b1;
           ev_err_addr_next = fetch_err_addr;
           ev_err_src_next  = fetch_err_src;
           ev_err_resp_next = fetch_err_resp;
           ev_err_tag_next  = active_tag;
+        end else if (end_flush & ~done_ok) begin
+          state_next       = ST_DRAIN;
+          stop_next        = 1'b1;
+          flush_left_next  = LEVEL_EMPTY;
+          drain_error_next = 1'b0;
+          drain_flush_next = 1'b1;
         end else if (done_ok) begin
           state_next       = ST_DONE;
           abort_pend_next  = abort_req;
@@ -297,10 +317,11 @@ module kme_job_ctrl (
           abort_scope_next = held_scope;
         end
         if (units_idle) begin
-          state_next      = ST_STOP_TRL;
-          trl_valid_next  = 1'b1;
-          trl_tag_next    = active_tag;
-          trl_status_next = drain_error_reg ? `KME_ST_ERROR : `KME_ST_ABORTED;
+          state_next = ST_STOP_TRL;
+          trl_valid_next = 1'b1;
+          trl_tag_next = active_tag;
+          trl_status_next = drain_error_reg ? `KME_ST_ERROR :
+                            drain_flush_reg ? `KME_ST_FLUSHED : `KME_ST_ABORTED;
         end
       end
 
@@ -315,7 +336,7 @@ module kme_job_ctrl (
             state_next = ST_FLUSH;
           end else begin
             state_next      = ST_IDLE;
-            ev_aborted_next = ~drain_error_reg;
+            ev_aborted_next = ~drain_error_reg & ~drain_flush_reg;
           end
         end
       end
@@ -359,7 +380,7 @@ module kme_job_ctrl (
       state_reg       <= ST_IDLE;
       level_reg       <= LEVEL_EMPTY;
       head_reg        <= 1'b0;
-      active_reg      <= {`KME_JOB_W{1'b0}};
+      active_reg      <= {JOB_W{1'b0}};
       clear_reg       <= 1'b0;
       stop_reg        <= 1'b0;
       trl_valid_reg   <= 1'b0;
@@ -368,6 +389,7 @@ module kme_job_ctrl (
       trl_status_reg  <= `KME_ST_DONE;
       flush_left_reg  <= LEVEL_EMPTY;
       drain_error_reg <= 1'b0;
+      drain_flush_reg <= 1'b0;
       abort_pend_reg  <= 1'b0;
       abort_scope_reg <= LEVEL_EMPTY;
       ev_done_reg     <= 1'b0;
@@ -393,6 +415,7 @@ module kme_job_ctrl (
       trl_status_reg  <= trl_status_next;
       flush_left_reg  <= flush_left_next;
       drain_error_reg <= drain_error_next;
+      drain_flush_reg <= drain_flush_next;
       abort_pend_reg  <= abort_pend_next;
       abort_scope_reg <= abort_scope_next;
       ev_done_reg     <= ev_done_next;
@@ -420,8 +443,8 @@ module kme_job_ctrl (
       .rst_n         (rst_n),
       .start         (clear_reg),
       .stop          (stop_reg),
-      .width         (active_reg[`KME_J_WIDTH]),
-      .height        (active_reg[`KME_J_HEIGHT]),
+      .width         (active_reg[WIDTH_LSB+:`KME_WIDTH_W]),
+      .height        (active_reg[HEIGHT_LSB+:`KME_HEIGHT_W]),
       .desc_valid    (search_ctu_valid),
       .desc_ready    (search_ctu_ready),
       .desc_col      (search_ctu_col),

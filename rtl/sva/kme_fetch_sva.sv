@@ -3,7 +3,9 @@
 // =============================================================================
 `include "kme_defs.vh"
 
-module kme_fetch_sva (
+module kme_fetch_sva #(
+    parameter FIELD = 1
+) (
     input logic                        clk,
     input logic                        rst_n,
     input logic                        job_clear,
@@ -286,7 +288,12 @@ module kme_fetch_sva (
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) writes_outstanding <= 3'd4);
 
   a_b_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) m_axi_bready);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) FIELD == 0 || m_axi_bready);
+
+  // Without the field path the write channels and field ports stay quiet
+  a_no_field_quiet :
+  assert property (@(posedge clk) FIELD != 0 || (!m_axi_awvalid && !m_axi_wvalid &&
+      !m_axi_bready && !fw_ready && !cl_wr_valid && writes_outstanding == 3'd0));
 
   // ---------------------------------------------------------------------------
   // Guard and slots
@@ -328,7 +335,7 @@ module kme_fetch_sva (
 
   a_stop_fw_taken :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
-      (job_stop || err_seen) && fw_valid |-> fw_ready);
+      FIELD != 0 && (job_stop || err_seen) && fw_valid |-> fw_ready);
 
   a_stop_no_ar :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
@@ -341,4 +348,4 @@ module kme_fetch_sva (
 
 endmodule
 
-bind kme_fetch kme_fetch_sva u_sva (.*);
+bind kme_fetch kme_fetch_sva #(.FIELD(FIELD)) u_sva (.*);

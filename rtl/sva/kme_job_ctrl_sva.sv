@@ -3,15 +3,18 @@
 // =============================================================================
 `include "kme_defs.vh"
 
-module kme_job_ctrl_sva (
+module kme_job_ctrl_sva #(
+    parameter JOB_W = `KME_JOB_W
+) (
     input wire                      clk,
     input wire                      rst_n,
     input wire                      job_push,
     input wire [               1:0] queue_level,
     input wire                      abort_req,
+    input wire                      end_flush,
     input wire                      job_clear,
     input wire                      job_stop,
-    input wire [    `KME_JOB_W-1:0] job_active,
+    input wire [         JOB_W-1:0] job_active,
     input wire                      search_ctu_valid,
     input wire                      search_ctu_ready,
     input wire [`KME_CTU_IDX_W-1:0] search_ctu_col,
@@ -31,6 +34,8 @@ module kme_job_ctrl_sva (
     input wire                      ev_error,
     input wire                      ev_job_end,
     input wire [               1:0] flush_left_reg,
+    input wire                      drain_error_reg,
+    input wire                      drain_flush_reg,
     input wire                      abort_pend_reg,
     input wire [               1:0] abort_scope_reg
 );
@@ -106,13 +111,28 @@ module kme_job_ctrl_sva (
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) $rose(
       job_stop
   ) |-> $past(
-      abort_req || fetch_err_valid
+      abort_req || fetch_err_valid || end_flush
   ));
 
   a_stop_fall :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) $fell(
       job_stop
   ) |-> job_clear);
+
+  // A flushed end owns no queued job and raises no DONE, ERROR or ABORTED
+  a_flush_no_queue :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      drain_flush_reg |-> flush_left_reg == 2'd0 && !drain_error_reg)
+  else $error("flushed end owns queued jobs");
+
+  a_flush_trailer :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) $rose(
+      trl_valid
+  ) && sts_draining && drain_flush_reg |-> trl_status == `KME_ST_FLUSHED)
+  else $error("trailer of a flushed end without status flushed");
+
+  a_flush_no_error :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) ev_error |-> !drain_flush_reg);
 
   a_draining_busy :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) sts_draining |-> sts_busy);
@@ -166,4 +186,4 @@ module kme_job_ctrl_sva (
 
 endmodule
 
-bind kme_job_ctrl kme_job_ctrl_sva u_sva (.*);
+bind kme_job_ctrl kme_job_ctrl_sva #(.JOB_W(JOB_W)) u_sva (.*);

@@ -3,8 +3,15 @@
 // =============================================================================
 `include "kme_defs.vh"
 
+// The file list of the rows without the field path sets this to 0
+`ifndef TB_FETCH_FIELD
+`define TB_FETCH_FIELD 1
+`endif
+
 module tb_fetch;
   import tb_fetch_pkg::*;
+
+  localparam int FIELD = `TB_FETCH_FIELD;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and job control
@@ -125,7 +132,9 @@ module tb_fetch;
   logic [  1:0] err_resp;
   logic         idle;
 
-  kme_fetch u_dut (
+  kme_fetch #(
+      .FIELD(FIELD)
+  ) u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
       .job_clear           (job_clear),
@@ -454,6 +463,9 @@ module tb_fetch;
       end
       if ((halted || job_stop) && fw_valid && !fw_ready) fail("field beat held under a halt");
       if (idle && u_mem.writes_outstanding() != 0) fail("idle with a field write outstanding");
+      if (FIELD == 0 && (awvalid || wvalid || bready || fw_ready || cl_wr_valid)) begin
+        fail("write channel or field port active without the field path");
+      end
       if (!prm_two_ref && (win_wr_valid[1] || win_gd_restart[1] || win_gd_claim[1])) begin
         fail("reference 1 window used by a one-reference job");
       end
@@ -498,12 +510,12 @@ module tb_fetch;
     aw_after_halt   = 0;
     err_pulses      = 0;
     u_mem.clear_stats();
-    u_mem.err_read = (inject && err_read >= 0) ? err_read : -1;
+    u_mem.err_read   = (inject && err_read >= 0) ? err_read : -1;
     u_mem.allow_skip = inject && (err_read >= 0 || stop_at >= 0);
-    stopped_run    = inject && (err_read >= 0 || stop_at >= 0);
-    start_cycle    = cycle;
-    halt_cycle     = -1;
-    idle_run       = 0;
+    stopped_run      = inject && (err_read >= 0 || stop_at >= 0);
+    start_cycle      = cycle;
+    halt_cycle       = -1;
+    idle_run         = 0;
 
     forever begin
       @(posedge clk);
@@ -584,12 +596,21 @@ module tb_fetch;
       end
       if (err_pulses != 0) fail("err_valid in a clean job");
       if (u_mem.writes_done != u_fw.total() || u_mem.exp_addr.size() != 0) begin
-        fail($sformatf("%0d field writes answered, expected %0d, %0d beats never written",
-                       u_mem.writes_done, u_fw.total(), u_mem.exp_addr.size()));
+        fail($sformatf(
+             "%0d field writes answered, expected %0d, %0d beats never written",
+             u_mem.writes_done,
+             u_fw.total(),
+             u_mem.exp_addr.size()
+             ));
       end
       if (coloc && u_cb.units_total != expected_reads(FIELD_RD)) begin
-        fail($sformatf("%0d co-located rows delivered, expected %0d", u_cb.units_total,
-                       expected_reads(FIELD_RD)));
+        fail($sformatf(
+             "%0d co-located rows delivered, expected %0d",
+             u_cb.units_total,
+             expected_reads(
+                 FIELD_RD
+             )
+             ));
       end
       begin
         longint span = u_mem.last_r - u_mem.first_ar + 1;
@@ -598,9 +619,10 @@ module tb_fetch;
                       real'(span);
         mean_inflight = real'(u_mem.inflight_sum) / real'(cycle - start_cycle);
         cycles_per_ctu = real'(span) / real'(ctu_cols * ctu_rows);
-        $display("job %0d: %0d cycles, %0d reads, %0d field writes, stripe bytes per cycle %0.2f, all bytes %0.2f",
-                 job, span, u_mem.reads[0] + u_mem.reads[1] + u_mem.reads[2] + u_mem.reads[3],
-                 u_mem.writes_done, stripe_rate, all_rate);
+        $display(
+            "job %0d: %0d cycles, %0d reads, %0d field writes, stripe bytes per cycle %0.2f, all bytes %0.2f",
+            job, span, u_mem.reads[0] + u_mem.reads[1] + u_mem.reads[2] + u_mem.reads[3],
+            u_mem.writes_done, stripe_rate, all_rate);
       end
     end
 
@@ -660,6 +682,9 @@ module tb_fetch;
                        (u_mem.err_pic == FIELD_RD) ? `KME_SRC_FIELD_RD :
                        (u_mem.err_pic == FIELD_WR) ? `KME_SRC_FIELD_WR : `KME_SRC_REF0;
     rng_state = 32'h9E37_79B9 ^ unsigned'(seed);
+    if (FIELD == 0 && (coloc != 0 || field_wr != 0 || u_mem.err_pic >= FIELD_RD)) begin
+      fail("co-located reads or field writes asked of a fetch without the field path");
+    end
 
     // Pitch and bases are multiples of 128, ref 1 sits above 2^39. Field
     // pitches are multiples of 32 with a spare beat on odd seeds.
@@ -673,26 +698,27 @@ module tb_fetch;
     setup_geometry();
     make_pictures();
 
-    prm_cur_base  = 40'(base[0]);
-    prm_ref0_base = 40'(base[1]);
-    prm_ref1_base = 40'(base[2]);
-    prm_pitch     = 16'(pitch);
-    prm_width     = 13'(width);
-    prm_height    = 12'(height);
-    prm_range_x   = 7'(range_x);
-    prm_range_y   = 6'(range_y);
-    prm_two_ref   = two_ref != 0;
-    prm_rd_limit  = 6'(rd_limit);
-    prm_ten_bit   = ten_bit != 0;
-    prm_frd_base  = 40'(field_base[0]);
-    prm_fwr_base  = 40'(field_base[1]);
+    prm_cur_base    = 40'(base[0]);
+    prm_ref0_base   = 40'(base[1]);
+    prm_ref1_base   = 40'(base[2]);
+    prm_pitch       = 16'(pitch);
+    prm_width       = 13'(width);
+    prm_height      = 12'(height);
+    prm_range_x     = 7'(range_x);
+    prm_range_y     = 6'(range_y);
+    prm_two_ref     = two_ref != 0;
+    prm_rd_limit    = 6'(rd_limit);
+    prm_ten_bit     = ten_bit != 0;
+    prm_frd_base    = 40'(field_base[0]);
+    prm_fwr_base    = 40'(field_base[1]);
     prm_field_pitch = 16'(field_pitch);
-    prm_coloc     = coloc != 0;
-    prm_field_wr  = field_wr != 0;
+    prm_coloc       = coloc != 0;
+    prm_field_wr    = field_wr != 0;
 
-    $display("fetch test: %0dx%0d %0d-bit pitch %0d RX %0d RY %0d limit %0d refs %0d latency %0d..%0d coloc %0d field_wr %0d",
-             width, height, ten_bit ? 10 : 8, pitch, range_x, range_y, rd_limit, 1 + two_ref,
-             u_mem.lat_min, u_mem.lat_max, coloc, field_wr);
+    $display(
+        "fetch test: %0dx%0d %0d-bit pitch %0d RX %0d RY %0d limit %0d refs %0d latency %0d..%0d coloc %0d field_wr %0d",
+        width, height, ten_bit ? 10 : 8, pitch, range_x, range_y, rd_limit, 1 + two_ref,
+        u_mem.lat_min, u_mem.lat_max, coloc, field_wr);
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -705,9 +731,9 @@ module tb_fetch;
     if (rate_test) begin
       $display("stripe bytes per cycle at latency %0d..%0d with %0d reads in flight: %0.2f",
                u_mem.lat_min, u_mem.lat_max, rd_limit, stripe_rate);
-      $display("all read bytes per cycle %0.2f, bound by reads in flight %0.2f", all_rate,
-               real'(rd_limit) * (ten_bit ? 128.0 : 64.0) /
-               real'((u_mem.lat_min + u_mem.lat_max) / 2 + 2));
+      $display(
+          "all read bytes per cycle %0.2f, bound by reads in flight %0.2f", all_rate,
+          real'(rd_limit) * (ten_bit ? 128.0 : 64.0) / real'((u_mem.lat_min + u_mem.lat_max) / 2 + 2));
       $display("mean reads in flight %0.1f of %0d, %0.0f cycles per CTU", mean_inflight, rd_limit,
                cycles_per_ctu);
       if ($value$plusargs("rate_min=%d", v) && all_rate * 100.0 < real'(v)) begin

@@ -22,6 +22,7 @@ module tb_job_ctrl;
   logic [     `KME_JOB_W-1:0] job_push_data = '0;
   wire  [                1:0] queue_level;
   logic                       abort_req = 1'b0;
+  logic                       end_flush = 1'b0;
   wire                        job_clear;
   wire                        job_stop;
   wire  [     `KME_JOB_W-1:0] job_active;
@@ -65,6 +66,7 @@ module tb_job_ctrl;
       .job_push_data       (job_push_data),
       .queue_level         (queue_level),
       .abort_req           (abort_req),
+      .end_flush           (end_flush),
       .job_clear           (job_clear),
       .job_stop            (job_stop),
       .job_active          (job_active),
@@ -154,6 +156,7 @@ module tb_job_ctrl;
   int     push_total = 0;
   int     start_total = 0;
   int     flushed_total = 0;
+  int     flushed_ends = 0;
   int     done_events = 0;
   int     error_events = 0;
   int     done_trailers = 0;
@@ -167,6 +170,7 @@ module tb_job_ctrl;
   logic   running_check = 1'b0;
   int     expect_order           [$];
   bit     started                [int];
+  bit     flush_asked            [int];
   bit     order_check = 0;
 
   function automatic void add_log(input string item);
@@ -201,7 +205,12 @@ module tb_job_ctrl;
               fail($sformatf("trailer %0h, expected job %0h", trl_tag, expected));
             end
           end
-          if ((trl_status == FLUSHED) == started.exists(int'(trl_tag))) begin
+          // A started job ends flushed only after an end_flush in its run
+          if ((trl_status == FLUSHED) == started.exists(
+                  int'(trl_tag)
+              ) && !(trl_status == FLUSHED && flush_asked.exists(
+                  int'(trl_tag)
+              ))) begin
             fail($sformatf(
                  "trailer %0h status %0d against start %0b",
                  trl_tag,
@@ -215,7 +224,10 @@ module tb_job_ctrl;
       end
       if (ev_job_end) begin
         add_log($sformatf("E%0h:%0d", ev_job_tag, ev_job_status));
-        if (ev_job_status == FLUSHED) flushed_total++;
+        if (ev_job_status == FLUSHED) begin
+          if (started.exists(int'(ev_job_tag))) flushed_ends++;
+          else flushed_total++;
+        end
       end
       if (ev_done) begin
         add_log("D");
@@ -233,6 +245,7 @@ module tb_job_ctrl;
         add_log($sformatf("C%0h@%0h/%0d/%0d", ev_err_tag, ev_err_addr, ev_err_src, ev_err_resp));
       end
       if (abort_req) abort_cycle = cycle;
+      if (end_flush && sts_busy) flush_asked[int'(job_active[`KME_J_TAG])] = 1;
       if (job_stop && !stop_last) stop_cycle = cycle;
       stop_last = job_stop;
 
@@ -286,7 +299,7 @@ module tb_job_ctrl;
         sent_tag    = trl_tag;
         sent_status = trl_status;
       end
-      if (trl_sent && sent_status == FLUSHED) begin
+      if (trl_sent && sent_status == FLUSHED && !started.exists(int'(sent_tag))) begin
         if (queued_tags.size() == 0 || queued_tags[0] != int'(sent_tag)) begin
           fail($sformatf("flushed job %0h is not the queue head", sent_tag));
         end else begin
@@ -455,15 +468,26 @@ module tb_job_ctrl;
   endtask
 
   task automatic fetch_error(input logic [39:0] address, input logic [2:0] source,
-                             input logic [1:0] response, input bit with_abort = 0);
+                             input logic [1:0] response, input bit with_abort = 0,
+                             input bit with_flush = 0);
     fetch_err_valid <= 1'b1;
     fetch_err_addr  <= address;
     fetch_err_src   <= source;
     fetch_err_resp  <= response;
     abort_req       <= with_abort;
+    end_flush       <= with_flush;
     @(posedge clk);
     fetch_err_valid <= 1'b0;
     abort_req       <= 1'b0;
+    end_flush       <= 1'b0;
+  endtask
+
+  task automatic flush_end(input bit with_abort = 0);
+    end_flush <= 1'b1;
+    abort_req <= with_abort;
+    @(posedge clk);
+    end_flush <= 1'b0;
+    abort_req <= 1'b0;
   endtask
 
   task automatic wait_start(input logic [15:0] tag);
@@ -484,14 +508,16 @@ module tb_job_ctrl;
   endtask
 
   // The running job's search and fetch finish
-  task automatic complete(input bit with_abort = 0);
+  task automatic complete(input bit with_abort = 0, input bit with_flush = 0);
     manual_done         <= 1'b1;
     manual_done_epoch   <= job_epoch;
     manual_search_epoch <= job_epoch;
     manual_fetch_epoch  <= job_epoch;
     abort_req           <= with_abort;
+    end_flush           <= with_flush;
     @(posedge clk);
     abort_req <= 1'b0;
+    end_flush <= 1'b0;
   endtask
 
   // Units go idle after a stop
@@ -872,6 +898,147 @@ module tb_job_ctrl;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Flushed end of the running job
+  // ---------------------------------------------------------------------------
+  task automatic case_end_flush();
+    longint flush_cycle;
+    longint sent_cycle;
+    begin_case("end flush with one queued");
+    push(16'h171);
+    wait_start(16'h171);
+    push(16'h172);
+    idle_cycles(2);
+    flush_cycle = cycle;
+    flush_end();
+    #1;
+    if (!job_stop || !sts_draining) fail("job_stop or draining low the cycle after end_flush");
+    idle_cycles(6);
+    if (trl_valid) fail("flushed trailer before the units are idle");
+    if (queue_level != 2'd1) fail("end_flush took a queued job");
+    units_idle();
+    while (!trl_sent) @(posedge clk);
+    #1;
+    sent_cycle = cycle;
+    wait_start(16'h172);
+    if (cycle != sent_cycle + 2) begin
+      fail($sformatf(
+           "job_clear %0d cycles after the flushed trailer, expected 2", cycle - sent_cycle));
+    end
+    complete();
+    wait_quiet();
+    expect_log("S171 T171:3 E171:3 S172 T172:0 E172:0 D");
+
+    begin_case("end flush with nothing queued");
+    push(16'h173);
+    wait_start(16'h173);
+    flush_end();
+    flush_end();
+    units_idle();
+    wait_quiet();
+    expect_log("S173 T173:3 E173:3");
+
+    begin_case("end flush and abort in one cycle");
+    push(16'h181);
+    wait_start(16'h181);
+    push(16'h182);
+    idle_cycles(2);
+    flush_end(1);
+    idle_cycles(3);
+    units_idle();
+    wait_quiet();
+    expect_log("S181 T181:2 E181:2 T182:3 E182:3 A");
+
+    begin_case("end flush and error in one cycle");
+    push(16'h191);
+    wait_start(16'h191);
+    push(16'h192);
+    idle_cycles(2);
+    fetch_error(40'h00_0000_7000, 3'd1, 2'd2, 0, 1);
+    idle_cycles(3);
+    units_idle();
+    wait_quiet();
+    expect_log("S191 C191@7000/1/2 T191:1 E191:1 R T192:3 E192:3");
+
+    begin_case("end flush in the completion cycle");
+    push(16'h1A1);
+    wait_start(16'h1A1);
+    push(16'h1A2);
+    idle_cycles(2);
+    complete(0, 1);
+    wait_start(16'h1A2);
+    complete();
+    wait_quiet();
+    expect_log("S1A1 T1A1:0 E1A1:0 D S1A2 T1A2:0 E1A2:0 D");
+
+    begin_case("end flush while a done trailer waits and while idle");
+    trl_ready_percent = 0;
+    push(16'h1B1);
+    wait_start(16'h1B1);
+    complete();
+    idle_cycles(3);
+    flush_end();
+    idle_cycles(3);
+    trl_ready_percent = 50;
+    wait_quiet();
+    flush_end();
+    idle_cycles(3);
+    expect_log("S1B1 T1B1:0 E1B1:0 D");
+
+    begin_case("end flush during an abort drain");
+    push(16'h1C1);
+    wait_start(16'h1C1);
+    push(16'h1C2);
+    abort();
+    idle_cycles(2);
+    flush_end();
+    units_idle();
+    wait_quiet();
+    expect_log("S1C1 T1C1:2 E1C1:2 T1C2:3 E1C2:3 A");
+
+    // The drain of a flushed end owns no queued job, so an abort held in it
+    // owns the whole queue level at its acceptance.
+    begin_case("abort during the flushed drain, then submit");
+    push(16'h1D1);
+    wait_start(16'h1D1);
+    push(16'h1D2);
+    flush_end();
+    idle_cycles(2);
+    abort();
+    push(16'h1D3);
+    idle_cycles(3);
+    if (!sts_draining || queue_level != 2'd2) fail("drain state with the abort held");
+    units_idle();
+    wait_start(16'h1D3);
+    complete();
+    wait_quiet();
+    expect_log("S1D1 T1D1:3 E1D1:3 T1D2:3 E1D2:3 A S1D3 T1D3:0 E1D3:0 D");
+
+    begin_case("abort during the flushed drain, nothing queued");
+    push(16'h1E1);
+    wait_start(16'h1E1);
+    flush_end();
+    idle_cycles(2);
+    abort();
+    idle_cycles(2);
+    units_idle();
+    wait_quiet();
+    expect_log("S1E1 T1E1:3 E1E1:3 A");
+
+    begin_case("error during the flushed drain");
+    push(16'h1F1);
+    wait_start(16'h1F1);
+    push(16'h1F2);
+    flush_end();
+    idle_cycles(2);
+    fetch_error(40'h00_0000_8000, 3'd0, 2'd2);
+    units_idle();
+    wait_start(16'h1F2);
+    complete();
+    wait_quiet();
+    expect_log("S1F1 T1F1:3 E1F1:3 S1F2 T1F2:0 E1F2:0 D");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // CTU walk through whole jobs
   // ---------------------------------------------------------------------------
   task automatic case_walk(input int width, input int height, input logic [15:0] tag);
@@ -898,15 +1065,16 @@ module tb_job_ctrl;
   // Random jobs, aborts and errors
   // ---------------------------------------------------------------------------
   task automatic random_soak(input int cycles, input int abort_period, input int ready_low,
-                             input logic [15:0] first_tag);
+                             input logic [15:0] first_tag, input int flush_period = 0);
     bit pushed_last;
     logic [15:0] tag;
-    int done_before, error_before, aborted_before, flushed_before;
+    int done_before, error_before, aborted_before, flushed_before, ends_before;
     begin_case("random jobs, aborts and errors");
     done_before    = done_trailers;
     error_before   = error_trailers;
     aborted_before = aborted_trailers;
     flushed_before = flushed_total;
+    ends_before    = flushed_ends;
     order_check = 1;
     expect_order.delete();
     pushed_last = 0;
@@ -920,6 +1088,9 @@ module tb_job_ctrl;
       fetch_err_addr <= {8'($urandom), 32'($urandom)};
       fetch_err_src <= 3'($urandom_range(4, 0));
       fetch_err_resp <= 2'($urandom_range(3, 2));
+      if (flush_period > 0) begin
+        end_flush <= sts_busy && !job_stop && $urandom_range(flush_period - 1, 0) == 0;
+      end
       if (do_push) begin
         logic [`KME_JOB_W-1:0] entry;
         int width, height;
@@ -939,14 +1110,17 @@ module tb_job_ctrl;
     job_push <= 1'b0;
     abort_req <= 1'b0;
     fetch_err_valid <= 1'b0;
+    end_flush <= 1'b0;
     wait_quiet();
     if (expect_order.size() != 0)
       fail($sformatf("%0d jobs without a trailer", expect_order.size()));
     if (done_events != done_trailers) fail("ev_done count differs from done trailers");
     if (error_events != error_trailers) fail("ev_error count differs from error trailers");
-    $display("random: %0d jobs, %0d done, %0d error, %0d aborted, %0d flushed", tag - first_tag,
-             done_trailers - done_before, error_trailers - error_before,
-             aborted_trailers - aborted_before, flushed_total - flushed_before);
+    $display("random: %0d jobs, %0d done, %0d error, %0d aborted, %0d flushed, %0d flushed ends",
+             tag - first_tag, done_trailers - done_before, error_trailers - error_before,
+             aborted_trailers - aborted_before, flushed_total - flushed_before,
+             flushed_ends - ends_before);
+    if (flush_period > 0 && flushed_ends == ends_before) fail("no flushed end in the run");
     order_check = 0;
   endtask
 
@@ -968,6 +1142,7 @@ module tb_job_ctrl;
     case_abort_and_error();
     case_abort_idle();
     case_abort_scope();
+    case_end_flush();
 
     auto_mode = 1;
     ctu_ready_percent = 50;
@@ -984,6 +1159,9 @@ module tb_job_ctrl;
 
     // Frequent aborts against a slow stream, so that many are held
     random_soak(40000, 200, 3, 16'h4000);
+
+    // Flushed ends among the aborts and errors
+    random_soak(40000, 1500, 20, 16'h6000, 800);
     idle_cycles(5);
     $display("scope: %0d jobs started, %0d flushed, all as owned", scope_started, scope_flushed);
     finish_test();
