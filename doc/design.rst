@@ -74,10 +74,10 @@ interface document's Submit check section.
 
 ``kme_job_ctrl`` holds the two queued entries and the running one, and drives
 ``job_active``. It instantiates the CTU walk for the search controller.
-``job_stop`` rises when an abort or an error is accepted and stays high until
-the next ``job_clear``. Register writes of SUBMIT and ABORT reach job control
-one cycle after the write is accepted, and every event to the register block
-is registered.
+``job_stop`` rises when an abort, an error or a flushed end is accepted and
+stays high until the next ``job_clear``. Register writes of SUBMIT and ABORT
+reach job control one cycle after the write is accepted, and every event to
+the register block is registered.
 
 Completion and drain
 --------------------
@@ -93,6 +93,39 @@ trailer for each job that the abort or error owns, each after the previous
 last ``trl_sent``, or two cycles after a push into an empty queue of an idle
 engine. ``search_done`` and ``fetch_idle`` are ignored in the ``job_clear``
 cycle, because they still describe the previous job then.
+
+The layout of the job entry is set by the parameters below, so that another
+engine can use the queue with an entry of its own. Job control reads only the
+tag, width and height from the entry.
+
+==============  ======================  =====================================
+Parameter       Default                 Use
+==============  ======================  =====================================
+``JOB_W``       ``KME_JOB_W``           Entry width of the queue and
+                                        ``job_active``
+``TAG_LSB``     ``KME_J_TAG_LSB``       Lowest bit of the 16-bit tag
+``WIDTH_LSB``   ``KME_J_WIDTH_LSB``     Lowest bit of the picture width
+``HEIGHT_LSB``  ``KME_J_HEIGHT_LSB``    Lowest bit of the picture height
+==============  ======================  =====================================
+
+Flushed end
+-----------
+
+``end_flush`` is a one-cycle request that ends the running job with status
+flushed. ``kme_top`` ties it low, and the fractional refinement engine drives
+it. The job stops as on an abort: ``job_stop`` rises, the drain waits for
+``fetch_idle`` and ``search_idle`` with STATUS.DRAINING set, and the job's
+trailer is then handed over with status flushed. No queued job is flushed, and
+no DONE, ERROR or ABORTED event is raised, although ``ev_job_end`` reports the
+trailer as it does every other one. The next queued job starts after
+``trl_sent`` as after a done trailer.
+
+In the running state the requests of one cycle are taken in the order abort,
+error, ``end_flush``. An ``end_flush`` in the cycle that the job completes is
+dropped and the job ends done, as an abort in that cycle leaves the done
+trailer in place. ``end_flush`` is ignored in every other state. An abort
+accepted during the flushed drain is held as during an error drain, and its
+scope is the whole queue level because this drain owns no queued job.
 
 Abort scope
 -----------
@@ -245,6 +278,13 @@ that FIFO has room. Field beats are at most four per CTU, so the rate of one
 beat per five cycles is far above what the predictors offer.
 
 When ``prm_field_wr`` is clear, beats are taken and dropped.
+
+The parameter ``FIELD`` of ``kme_fetch`` (default 1) keeps the field path.
+With ``FIELD`` = 0, as in the fractional refinement engine, a generate leaves
+out ``kme_fetch_field`` and ``kme_fetch_cur`` drops its co-located reads. The
+write channel outputs, ``fw_ready`` and ``cl_wr_*`` are then constant zero,
+the field parameters, ``fw_*`` and the AW, W and B inputs are unused, and
+``idle`` and ``err_*`` depend on the read side alone.
 
 Read issue
 ----------
@@ -626,7 +666,8 @@ vector width, so the cut is exact. The best point starts at zero, which is
 always evaluated first. Predictor points read their reference tile from the
 window, and the large diamond then starts around the best point.
 
-The context keeps the pmv of its search. The vector-cost indices of a point
+The context keeps the pmv of its search and hands it to the results unit with
+the finished search (``res_done_pmv_*``). The vector-cost indices of a point
 are min(\|px - pmvx\|, 63) and min(\|py - pmvy\|, 63), computed when the point
 is scanned and carried to the cost table lookup with the point.
 
@@ -1003,15 +1044,17 @@ trailer with the job's record count (zero for a flushed job), and pulses
 Record store
 ------------
 
-``kme_results_store`` holds 256 records of 88 bits in two banks. The parts of
-the store are listed below.
+``kme_results_store`` holds 256 records of 103 bits in two banks. Since
+release 1.1 a record holds the pmv of its search (15 bits) for the PMV fields
+of the beat, and it still fits the two macros of each bank. The parts of the
+store are listed below.
 
 ===============  ==============================  =============================
 Part             Size                            Built from
 ===============  ==============================  =============================
-Bank 0, bank 1   128 rows of 88 bits each        Two 128x64 macros per bank
+Bank 0, bank 1   128 rows of 103 bits each       Two 128x64 macros per bank
                                                  through ``kme_ram_sp``, the
-                                                 top 40 bits written as zero
+                                                 top 25 bits written as zero
 Write buffers    Two finishes per bank           Flops
 Valid bits       One per record address          Flops in ``kme_results``
 ===============  ==============================  =============================

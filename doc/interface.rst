@@ -60,9 +60,12 @@ a complete reset. While it is low, every
 valid and ready output of the block is low, so no port offers or accepts a
 transfer. Reset returns every register to its reset value, empties the job
 queue, abandons the running job without a trailer, and forgets every
-outstanding AXI transaction. The memory and the stream sink share this reset,
-as AXI requires of all agents on one bus. A transfer can be offered and
-accepted in the first cycle after ``rst_n`` rises.
+outstanding AXI transaction. The memory shares this reset, as AXI requires of
+all agents on one bus. The stream sink need not share it. A reset withdraws
+``m_axis_tvalid`` without a handshake, so a sink that is not reset with the
+engine must tolerate a beat withdrawn that way, as the record input of the
+fractional refinement engine does. A transfer can be offered and accepted in
+the first cycle after ``rst_n`` rises.
 
 AXI4 manager
 ------------
@@ -97,7 +100,7 @@ The register map is listed below. Addresses are byte offsets.
 Offset  Name             Access  Reset        Contents
 ======  ===============  ======  ===========  =========================================
 0x000   ID               RO      0x4B4D4531   Block identifier
-0x004   VERSION          RO      0x00000100   Bits 15:8 major, 7:0 minor release
+0x004   VERSION          RO      0x00000101   Bits 15:8 major, 7:0 minor release
 0x008   CTRL             WO      \-           Bit 0 SUBMIT, bit 1 ABORT, write 1 to act
 0x00C   STATUS           RO      0            Bit 0 BUSY, bits 2:1 QUEUE, bit 3 DRAINING
 0x010   IRQ_STATUS       W1C     0            Bit 0 DONE, 1 ERROR, 2 ABORTED,
@@ -138,8 +141,9 @@ Unused bits read as zero and ignore writes. BLOCK codes 0, 1, 2 and 3 select
 8x8, 16x16, 32x32 and 64x64 blocks. Error sources are 0 reference 0,
 1 reference 1, 2 current picture, 3 field read and 4 field write.
 
-``VERSION`` reads 0x00000100 in this release, which is release 1.0 of the
-block and of this register map. Software that finds a major number other
+``VERSION`` reads 0x00000101 in this release, which is release 1.1 of the
+block. Release 1.1 keeps the register map of release 1.0 and adds the
+predicted vector to the record. Software that finds a major number other
 than 1 must not assume the map above.
 
 Status and interrupt
@@ -399,6 +403,7 @@ Bits     Field     Contents
 5        CAP       The search stopped before convergence
 6        EDGE      A point was skipped because it lay outside the window
 7        EARLY     The search stopped on the early-exit threshold
+14:8     PMV_Y     Predicted vector y of the search, two's complement
 31:16    TAG       Job tag
 43:32    BLOCK_X   Block x in samples
 55:44    BLOCK_Y   Block y in samples
@@ -406,7 +411,11 @@ Bits     Field     Contents
 71:64    MV_Y      Vector y, two's complement, bit 71 is the sign
 93:72    SAD       SAD at the vector
 118:96   COST      Cost at the vector
+127:120  PMV_X     Predicted vector x of the search, two's complement
 =======  ========  ========================================================
+
+PMV_X and PMV_Y give the pmv that the search used for its vector cost, so
+(0, 0) when SPATIAL is clear. Release 1.0 left these bits zero.
 
 The trailer fields are listed below. Unlisted bits are zero.
 

@@ -19,13 +19,14 @@ top-level test.
 Independent checks at the top level confirm, without the model's search, that
 each reported SAD equals a direct computation at the reported vector, that each
 vector lies inside the window, that no small-diamond neighbor inside the window
-costs less unless the cap flag is set, that there is exactly one record per
-searched block and reference in record order, and that every accepted job ends
-with exactly one trailer. In every job with COLOC set, the testbench probes the
-predictor unit and compares the co-located vector of each search with the
-entry of unit (bx >> 4, by >> 4) read back from memory at the field address of
-the interface, as the memory held it when the design read the beat, and with
-the value the model used. The memory model returns bursts out of order with
+costs less unless the cap flag is set, that the PMV fields equal the median of
+the neighbors' vectors among the records already received, that there is
+exactly one record per searched block and reference in record order, and that
+every accepted job ends with exactly one trailer. In every job with COLOC set,
+the testbench probes the predictor unit and compares the co-located vector of
+each search with the entry of unit (bx >> 4, by >> 4) read back from memory at
+the field address of the interface, as the memory held it when the design read
+the beat, and with the value the model used. The memory model returns bursts out of order with
 interleaved beats and random latency, injects SLVERR on request, and fails the
 test on any read outside the legal area of a picture.
 
@@ -43,13 +44,17 @@ Register block    Reset values, masks, AW and W in either order, backpressure,
 Job control       Done, queue, abort with jobs queued, error and flush, submit
                   during a drain, abort in the completion cycle, abort with
                   error, abort while idle, held aborts and errors followed by
-                  submits with the stream stalled, CTU walk order and flags
+                  submits with the stream stalled, CTU walk order and flags,
+                  flushed end alone and in one cycle with an abort, an error
+                  or completion, abort and error during the flushed drain
 Fetch engine      Sizes 64x64 to 4096 wide, partial CTUs, windows 8 to 64,
                   read limits 1 to 32, two references, 8 and 10 bits with
                   non-zero upper container bits, co-located reads, field
                   writes under AW and W backpressure, backpressure, SLVERR on
                   each stream and on field reads and writes, stop with field
-                  traffic, stripe rate at 3840x256 with latency 100 to 300
+                  traffic, stripe rate at 3840x256 with latency 100 to 300,
+                  one and two references and SLVERR without the field path
+                  (``FIELD`` = 0, file list ``files_no_field.f``)
 Window memory     Random reads at every alignment against a ring model, word
                   and row wrap, band changes, hazard checker live test, RAM
                   wrapper shapes
@@ -61,7 +66,8 @@ Reuse registers   Random loads, shifts and selects against a model array
 Search            Random landscapes, flat picture, caps 1 to 32, window edges,
                   partial CTUs, early exit, stop, reset, two references, array
                   use, spatial and co-located predictors with a stand-in
-                  predictor unit that checks the dependency order, 1928 wide
+                  predictor unit that checks the dependency order, pmv of
+                  every finished search, 1928 wide
 Visited filter    Hit every cycle against a list model, one-edge push delay,
                   oldest point dropped from a full list, pushes held through
                   clear and one-cycle resets
@@ -75,7 +81,7 @@ Predictors        Answers, pmv, field beats, line buffer across CTU rows and
 Results           Random completion order, backpressure, half allocation,
                   trailers of every status, drop after a gap, a whole CTU
                   streamed back to back while finishes aim at the bank under
-                  read
+                  read, pmv carried into every record beat
 ================  ===========================================================
 
 Top-Level Tests
@@ -906,13 +912,13 @@ points are removed from the figures, and the run fails on an exclusion that
 matches no point. A random start can take a default arm once before the first
 reset, so an excluded point that is hit is shown in the exclusion summary but
 does not fail the run. The same effect counts the default arm of the job
-control state (``rtl/kme_job_ctrl.v`` line 344) as hit, because only
+control state (``rtl/kme_job_ctrl.v`` line 365) as hit, because only
 ``top_storm_random_init`` reaches it. The exclusions are listed below.
 
 ====================  ====  ===================================================
 File                  Line  Reason
 ====================  ====  ===================================================
-kme_fetch_cur.v       329   Default arm of the state case. All eight encodings
+kme_fetch_cur.v       338   Default arm of the state case. All eight encodings
                             of the three-bit state are named states.
 kme_fetch_band.v      435   Default arm of the state case. Encodings 14 and 15
                             are never assigned and the state is reset.

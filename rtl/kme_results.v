@@ -30,6 +30,8 @@ module kme_results (
     input wire [    `KME_SAD_W-1:0] done_sad,
     input wire [   `KME_COST_W-1:0] done_cost,
     input wire [   `KME_FLAG_W-1:0] done_flags,
+    input wire [   `KME_MV_X_W-1:0] done_pmv_x,
+    input wire [   `KME_MV_Y_W-1:0] done_pmv_y,
 
     // Trailer commands from job control
     input  wire                     trl_valid,
@@ -63,7 +65,7 @@ module kme_results (
   localparam SAD_W = `KME_SAD_W;
   localparam COST_W = `KME_COST_W;
   localparam FLAG_W = `KME_FLAG_W;
-  localparam ENTRY_W = MV_X_W + MV_Y_W + SAD_W + COST_W + FLAG_W + 2 * COORD_W + 1;
+  localparam ENTRY_W = 2 * (MV_X_W + MV_Y_W) + SAD_W + COST_W + FLAG_W + 2 * COORD_W + 1;
 
   // ---------------------------------------------------------------------------
   // State
@@ -152,6 +154,8 @@ module kme_results (
   wire [   SAD_W-1:0] send_sad;
   wire [  COST_W-1:0] send_cost;
   wire [  FLAG_W-1:0] send_flags;
+  wire [  MV_X_W-1:0] send_pmv_x;
+  wire [  MV_Y_W-1:0] send_pmv_y;
   wire [ COORD_W-1:0] send_block_x;
   wire [ COORD_W-1:0] send_block_y;
   wire                send_ref;
@@ -159,7 +163,16 @@ module kme_results (
   assign done_addr = {done_half, done_index};
   assign done_bank = done_index[0] ^ half_parity_reg[done_half];
   assign done_entry = {
-    done_mv_x, done_mv_y, done_sad, done_cost, done_flags, done_block_x, done_block_y, done_ref
+    done_pmv_x,
+    done_pmv_y,
+    done_mv_x,
+    done_mv_y,
+    done_sad,
+    done_cost,
+    done_flags,
+    done_block_x,
+    done_block_y,
+    done_ref
   };
 
   kme_results_store #(
@@ -184,6 +197,8 @@ module kme_results (
   );
 
   assign {
+    send_pmv_x,
+    send_pmv_y,
     send_mv_x,
     send_mv_y,
     send_sad,
@@ -215,6 +230,8 @@ module kme_results (
     record_beat[`KME_B_MV_Y]    = {send_mv_y[MV_Y_W-1], send_mv_y};
     record_beat[`KME_B_SAD]     = send_sad;
     record_beat[`KME_B_COST]    = send_cost;
+    record_beat[`KME_B_PMV_X]   = send_pmv_x;
+    record_beat[`KME_B_PMV_Y]   = send_pmv_y;
   end
 
   always @(*) begin

@@ -95,6 +95,8 @@ module kme_search (
     output wire [    `KME_SAD_W-1:0] res_done_sad,
     output wire [   `KME_COST_W-1:0] res_done_cost,
     output wire [   `KME_FLAG_W-1:0] res_done_flags,
+    output wire [   `KME_MV_X_W-1:0] res_done_pmv_x,
+    output wire [   `KME_MV_Y_W-1:0] res_done_pmv_y,
 
     // Predictor unit
     output wire                      pctu_valid,
@@ -226,6 +228,8 @@ module kme_search (
   wire [    N*`KME_SAD_W-1:0] fin_sad;
   wire [   N*`KME_COST_W-1:0] fin_cost;
   wire [   N*`KME_FLAG_W-1:0] fin_flags;
+  wire [   N*`KME_MV_X_W-1:0] fin_pmv_x;
+  wire [   N*`KME_MV_Y_W-1:0] fin_pmv_y;
 
   // Per-context views for the output selects
   wire [                 1:0] cbq_slot_of     [0:N-1];
@@ -239,6 +243,8 @@ module kme_search (
   wire [      `KME_SAD_W-1:0] fin_sad_of      [0:N-1];
   wire [     `KME_COST_W-1:0] fin_cost_of     [0:N-1];
   wire [     `KME_FLAG_W-1:0] fin_flags_of    [0:N-1];
+  wire [     `KME_MV_X_W-1:0] fin_pmv_x_of    [0:N-1];
+  wire [     `KME_MV_Y_W-1:0] fin_pmv_y_of    [0:N-1];
 
   // ---------------------------------------------------------------------------
   // Block mode of the job
@@ -569,6 +575,8 @@ module kme_search (
       assign fin_sad_of[g]     = fin_sad[g*`KME_SAD_W+:`KME_SAD_W];
       assign fin_cost_of[g]    = fin_cost[g*`KME_COST_W+:`KME_COST_W];
       assign fin_flags_of[g]   = fin_flags[g*`KME_FLAG_W+:`KME_FLAG_W];
+      assign fin_pmv_x_of[g]   = fin_pmv_x[g*`KME_MV_X_W+:`KME_MV_X_W];
+      assign fin_pmv_y_of[g]   = fin_pmv_y[g*`KME_MV_Y_W+:`KME_MV_Y_W];
       assign sr_valid[g]       = sad_out_valid && (sad_out_tag[CW-1:0] == g[CW-1:0]);
 
       kme_search_ctx #(
@@ -655,7 +663,9 @@ module kme_search (
           .fin_mv_y   (fin_mv_y[g*`KME_MV_Y_W+:`KME_MV_Y_W]),
           .fin_sad    (fin_sad[g*`KME_SAD_W+:`KME_SAD_W]),
           .fin_cost   (fin_cost[g*`KME_COST_W+:`KME_COST_W]),
-          .fin_flags  (fin_flags[g*`KME_FLAG_W+:`KME_FLAG_W])
+          .fin_flags  (fin_flags[g*`KME_FLAG_W+:`KME_FLAG_W]),
+          .fin_pmv_x  (fin_pmv_x[g*`KME_MV_X_W+:`KME_MV_X_W]),
+          .fin_pmv_y  (fin_pmv_y[g*`KME_MV_Y_W+:`KME_MV_Y_W])
       );
 
       kme_reuse u_reuse (
@@ -795,6 +805,8 @@ module kme_search (
   reg  [    `KME_SAD_W-1:0] done_sad_reg;
   reg  [   `KME_COST_W-1:0] done_cost_reg;
   reg  [   `KME_FLAG_W-1:0] done_flags_reg;
+  reg  [   `KME_MV_X_W-1:0] done_pmv_x_reg;
+  reg  [   `KME_MV_Y_W-1:0] done_pmv_y_reg;
 
   wire [             N-1:0] fin_pick = rr_pick(fin_valid, fin_first_reg);
   wire [            CW-1:0] fin_ctx = encode(fin_pick);
@@ -825,6 +837,8 @@ module kme_search (
       done_sad_reg     <= fin_sad_of[fin_ctx];
       done_cost_reg    <= fin_cost_of[fin_ctx];
       done_flags_reg   <= fin_flags_of[fin_ctx];
+      done_pmv_x_reg   <= fin_pmv_x_of[fin_ctx];
+      done_pmv_y_reg   <= fin_pmv_y_of[fin_ctx];
     end
   end
 
@@ -839,6 +853,8 @@ module kme_search (
   assign res_done_sad     = done_sad_reg;
   assign res_done_cost    = done_cost_reg;
   assign res_done_flags   = done_flags_reg;
+  assign res_done_pmv_x   = done_pmv_x_reg;
+  assign res_done_pmv_y   = done_pmv_y_reg;
 
   // ---------------------------------------------------------------------------
   // Status

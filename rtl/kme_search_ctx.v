@@ -107,7 +107,9 @@ module kme_search_ctx #(
     output wire [   `KME_MV_Y_W-1:0] fin_mv_y,
     output wire [    `KME_SAD_W-1:0] fin_sad,
     output wire [   `KME_COST_W-1:0] fin_cost,
-    output wire [   `KME_FLAG_W-1:0] fin_flags
+    output wire [   `KME_FLAG_W-1:0] fin_flags,
+    output wire [   `KME_MV_X_W-1:0] fin_pmv_x,
+    output wire [   `KME_MV_Y_W-1:0] fin_pmv_y
 );
 
   // ---------------------------------------------------------------------------
@@ -720,5 +722,7 @@ module kme_search_ctx #(
   assign fin_sad     = best_sad_reg;
   assign fin_cost    = best_cost_reg;
   assign fin_flags   = {early_flag_reg, edge_flag_reg, cap_flag_reg};
+  assign fin_pmv_x   = pmv_x;
+  assign fin_pmv_y   = pmv_y;
 
 endmodule

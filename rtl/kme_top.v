@@ -196,6 +196,8 @@ module kme_top (
   wire [     `KME_SAD_W-1:0] res_done_sad;
   wire [    `KME_COST_W-1:0] res_done_cost;
   wire [    `KME_FLAG_W-1:0] res_done_flags;
+  wire [    `KME_MV_X_W-1:0] res_done_pmv_x;
+  wire [    `KME_MV_Y_W-1:0] res_done_pmv_y;
 
   // Predictor nets
   wire                       pctu_valid;
@@ -296,6 +298,7 @@ module kme_top (
       .job_push_data       (job_push_data),
       .queue_level         (queue_level),
       .abort_req           (abort_req),
+      .end_flush           (1'b0),
       .job_clear           (job_clear),
       .job_stop            (job_stop),
       .job_active          (job_active),
@@ -598,6 +601,8 @@ module kme_top (
       .res_done_sad        (res_done_sad),
       .res_done_cost       (res_done_cost),
       .res_done_flags      (res_done_flags),
+      .res_done_pmv_x      (res_done_pmv_x),
+      .res_done_pmv_y      (res_done_pmv_y),
       .pctu_valid          (pctu_valid),
       .pctu_ready          (pctu_ready),
       .pctu_half           (pctu_half),
@@ -719,6 +724,8 @@ module kme_top (
       .done_sad     (res_done_sad),
       .done_cost    (res_done_cost),
       .done_flags   (res_done_flags),
+      .done_pmv_x   (res_done_pmv_x),
+      .done_pmv_y   (res_done_pmv_y),
       .trl_valid    (trl_valid),
       .trl_ready    (trl_ready),
       .trl_tag      (trl_tag),

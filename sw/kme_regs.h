@@ -47,9 +47,9 @@
 
 /* Fixed values */
 #define KME_ID_VALUE          0x4B4D4531u
-#define KME_VERSION_VALUE     0x00000100u
+#define KME_VERSION_VALUE     0x00000101u
 #define KME_VERSION_MAJOR     1u
-#define KME_VERSION_MINOR     0u
+#define KME_VERSION_MINOR     1u
 
 /* Reset values */
 #define KME_MODE_RESET        0x00000001u

@@ -53,6 +53,10 @@
 #define B_SAD_LSB      72
 #define B_COST_MSB    118
 #define B_COST_LSB     96
+#define B_PMV_X_MSB   127
+#define B_PMV_X_LSB   120
+#define B_PMV_Y_MSB    14
+#define B_PMV_Y_LSB     8
 #define TYPE_RECORD     1
 
 /* -----------------------------------------------------------------------------
@@ -841,6 +845,8 @@ void kme_model_record(int index, int *w0, int *w1, int *w2, int *w3)
         put_field(beat, B_MV_Y_MSB, B_MV_Y_LSB, (uint32_t)record->mvy & 0xFFu);
         put_field(beat, B_SAD_MSB, B_SAD_LSB, (uint32_t)record->sad);
         put_field(beat, B_COST_MSB, B_COST_LSB, (uint32_t)record->cost);
+        put_field(beat, B_PMV_X_MSB, B_PMV_X_LSB, (uint32_t)record->pmvx & 0xFFu);
+        put_field(beat, B_PMV_Y_MSB, B_PMV_Y_LSB, (uint32_t)record->pmvy & 0x7Fu);
     }
 
     *w0 = (int)(int32_t)beat[0];

@@ -167,7 +167,7 @@ static void set_table(int kind)
  */
 typedef struct {
     int type, ref, block, cap, edge, early, tag;
-    int bx, by, mvx, mvy, sad, cost;
+    int bx, by, mvx, mvy, sad, cost, pmvx, pmvy;
     int spare_zero;
 } beat_t;
 
@@ -186,11 +186,16 @@ static int signed8(unsigned value)
     return (int)(value ^ 0x80u) - 0x80;
 }
 
+static int signed7(unsigned value)
+{
+    return (int)(value ^ 0x40u) - 0x40;
+}
+
 static void decode(int index, beat_t *beat)
 {
     static const int used[][2] = {
-        {1, 0}, {2, 2}, {4, 3}, {5, 5}, {6, 6}, {7, 7}, {31, 16}, {43, 32},
-        {55, 44}, {63, 56}, {71, 64}, {93, 72}, {118, 96}
+        {1, 0}, {2, 2}, {4, 3}, {5, 5}, {6, 6}, {7, 7}, {14, 8}, {31, 16},
+        {43, 32}, {55, 44}, {63, 56}, {71, 64}, {93, 72}, {118, 96}, {127, 120}
     };
     uint32_t word[4];
     uint32_t spare[4];
@@ -217,6 +222,8 @@ static void decode(int index, beat_t *beat)
     beat->mvy = signed8(field(word, 71, 64));
     beat->sad = (int)field(word, 93, 72);
     beat->cost = (int)field(word, 118, 96);
+    beat->pmvx = signed8(field(word, 127, 120));
+    beat->pmvy = signed7(field(word, 14, 8));
     beat->spare_zero = (spare[0] | spare[1] | spare[2] | spare[3]) == 0;
 }
 
@@ -1173,7 +1180,7 @@ static void test_random_jobs(void)
     long   records = 0, sad_bad = 0, cost_bad = 0, window_bad = 0;
     long   diamond_bad = 0, early_bad = 0, order_bad = 0, quality_bad = 0;
     long   repeat_bad = 0, cap_bad = 0, converged = 0, field_bad = 0;
-    long   trace_bad = 0, point_bad = 0, points = 0;
+    long   trace_bad = 0, point_bad = 0, points = 0, pmv_bad = 0;
     double worst_gap = 0.0;
 
     for (trial = 0; trial < trials; trial++) {
@@ -1287,6 +1294,7 @@ static void test_random_jobs(void)
                          tpmvy != pmvy[i] ||
                          coloc_x != (coloc ? entry[0] : 0) ||
                          coloc_y != (coloc ? entry[1] : 0);
+            pmv_bad += b->pmvx != pmvx[i] || b->pmvy != pmvy[i];
             if (i % 16 != 0)
                 continue;
             points++;
@@ -1397,6 +1405,8 @@ static void test_random_jobs(void)
           "%ld bad", cap_bad);
     check("random jobs: trace of winner, pmv and co-located", trace_bad == 0,
           "%ld bad", trace_bad);
+    check("random jobs: record pmv from the preceding records", pmv_bad == 0,
+          "%ld bad", pmv_bad);
     check("random jobs: exhaustive point at or below the search",
           point_bad == 0, "%ld points, %ld bad", points, point_bad);
 }

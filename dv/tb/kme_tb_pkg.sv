@@ -5,7 +5,7 @@
 
 package kme_tb_pkg;
 
-`include "kme_model_dpi.svh"
+  `include "kme_model_dpi.svh"
 
   // ---------------------------------------------------------------------------
   // Failure reporting
@@ -26,24 +26,24 @@ package kme_tb_pkg;
   // ---------------------------------------------------------------------------
   // Status codes and masks
   // ---------------------------------------------------------------------------
-  localparam int ST_DONE    = 0;
-  localparam int ST_ERROR   = 1;
+  localparam int ST_DONE = 0;
+  localparam int ST_ERROR = 1;
   localparam int ST_ABORTED = 2;
   localparam int ST_FLUSHED = 3;
 
-  localparam int ALLOW_DONE    = 1 << ST_DONE;
-  localparam int ALLOW_ERROR   = 1 << ST_ERROR;
+  localparam int ALLOW_DONE = 1 << ST_DONE;
+  localparam int ALLOW_ERROR = 1 << ST_ERROR;
   localparam int ALLOW_ABORTED = 1 << ST_ABORTED;
   localparam int ALLOW_FLUSHED = 1 << ST_FLUSHED;
 
-  localparam int IRQ_DONE     = 1 << `KME_IRQ_DONE;
-  localparam int IRQ_ERROR    = 1 << `KME_IRQ_ERROR;
-  localparam int IRQ_ABORTED  = 1 << `KME_IRQ_ABORTED;
-  localparam int IRQ_CFG_ERR  = 1 << `KME_IRQ_CFG_ERR;
+  localparam int IRQ_DONE = 1 << `KME_IRQ_DONE;
+  localparam int IRQ_ERROR = 1 << `KME_IRQ_ERROR;
+  localparam int IRQ_ABORTED = 1 << `KME_IRQ_ABORTED;
+  localparam int IRQ_CFG_ERR = 1 << `KME_IRQ_CFG_ERR;
   localparam int IRQ_OVERFLOW = 1 << `KME_IRQ_OVERFLOW;
 
-  localparam int UNIT        = 16;
-  localparam int BEAT_BYTES  = 32;
+  localparam int UNIT = 16;
+  localparam int BEAT_BYTES = 32;
   localparam int ENTRY_BYTES = 8;
 
   function automatic string status_name(int status);
@@ -73,7 +73,7 @@ package kme_tb_pkg;
   // Picture source
   // ---------------------------------------------------------------------------
   class kme_tb_picture;
-    string           stem;       // raw file without its depth suffix, or empty
+    string           stem;  // raw file without its depth suffix, or empty
     int              frame;
     int              kind;
     int              seed;
@@ -84,8 +84,7 @@ package kme_tb_pkg;
     endfunction
 
     function string describe();
-      if (stem != "")
-        return $sformatf("%s frame %0d", stem, frame);
+      if (stem != "") return $sformatf("%s frame %0d", stem, frame);
       return $sformatf("synth kind %0d seed %0d", kind, seed);
     endfunction
   endclass
@@ -94,81 +93,81 @@ package kme_tb_pkg;
   // Job
   // ---------------------------------------------------------------------------
   class kme_tb_job;
-    string           name;
-    int              tag;
-    int              width;
-    int              height;
-    int              pitch;
-    int              rx;
-    int              ry;
-    int              cap;
-    int              limit;
-    int              cost[64];
-    kme_tb_picture   cur;
-    kme_tb_picture   ref0;
-    kme_tb_picture   ref1;
+    string                   name;
+    int                      tag;
+    int                      width;
+    int                      height;
+    int                      pitch;
+    int                      rx;
+    int                      ry;
+    int                      cap;
+    int                      limit;
+    int                      cost                           [64];
+    kme_tb_picture           cur;
+    kme_tb_picture           ref0;
+    kme_tb_picture           ref1;
 
     // Mode bits, and raw register overrides for submit-check cases
-    int              mode        = 32'h1;
-    bit              two_ref     = 0;
-    bit              ten_bit     = 0;
-    bit              spatial     = 0;
-    bit              coloc       = 0;
-    bit              field_wr    = 0;
-    int              early       = 0;
-    longint unsigned ref1_base   = 0;
-    longint unsigned frd_base    = 0;
-    longint unsigned fwr_base    = 0;
-    int              field_pitch = 0;
+    int                      mode                                 = 32'h1;
+    bit                      two_ref                              = 0;
+    bit                      ten_bit                              = 0;
+    bit                      spatial                              = 0;
+    bit                      coloc                                = 0;
+    bit                      field_wr                             = 0;
+    int                      early                                = 0;
+    longint unsigned         ref1_base                            = 0;
+    longint unsigned         frd_base                             = 0;
+    longint unsigned         fwr_base                             = 0;
+    int                      field_pitch                          = 0;
 
     // Memory set-up: random container bits 15:10, a field read in place, a
     // co-located field left in memory by an earlier job
-    bit              high_bits   = 0;
-    bit              in_place    = 0;
-    bit              field_ready = 0;
+    bit                      high_bits                            = 0;
+    bit                      in_place                             = 0;
+    bit                      field_ready                          = 0;
 
     // Co-located input and expected output field, one entry per unit in
     // raster order: reference 0 x, 0 y, 1 x, 1 y from bit 0 up
-    bit [63:0]       field_in[$];
-    bit [63:0]       field_out[$];
-    bit [255:0]      field_before[longint unsigned];
+    bit              [ 63:0] field_in                       [ $];
+    bit              [ 63:0] field_out                      [ $];
+    bit              [255:0] field_before[longint unsigned];
 
     // Expectation
-    bit [127:0]      records[$];
-    int              predictors[$];
-    int              blocks_x[$];
-    int              blocks_y[$];
-    int              blocks_ref[$];
-    int              record_of[int];
-    int              model_coloc[$];
-    int              allowed     = ALLOW_DONE;
-    bit              keep_stats  = 0;
-    real             exhaustive_mean = -1.0;
+    bit              [127:0] records                        [ $];
+    int                      predictors                     [ $];
+    int                      blocks_x                       [ $];
+    int                      blocks_y                       [ $];
+    int                      blocks_ref                     [ $];
+    int                      record_of[int];
+    int                      model_coloc                    [ $];
+    int                      allowed                              = ALLOW_DONE;
+    bit                      keep_stats                           = 0;
+    real                     exhaustive_mean                      = -1.0;
 
     // Model trace of each record, kept with keep_stats: the predictor that
     // won the predictor round, and the exhaustive best point and cost
-    int              winners[$];
-    int              exhaustive_mv[$];
-    int              exhaustive_costs[$];
+    int                      winners                        [ $];
+    int                      exhaustive_mv                  [ $];
+    int                      exhaustive_costs               [ $];
 
     // Progress and results
-    int              received;
-    int              status      = -1;
-    int              count;
-    int              cap_flags;
-    int              edge_flags;
-    int              early_flags;
-    int              zero_vectors;
-    longint          cost_sum;
-    int              seen_mv[int];
-    bit              coloc_checked[int];
-    longint          row_end[64];
-    longint          submit_cycle;
-    longint          start_cycle;
-    longint          end_cycle;
-    longint unsigned bytes_start;
-    longint unsigned read_bytes;
-    int              max_in_flight;
+    int                      received;
+    int                      status                               = -1;
+    int                      count;
+    int                      cap_flags;
+    int                      edge_flags;
+    int                      early_flags;
+    int                      zero_vectors;
+    longint                  cost_sum;
+    int                      seen_mv[int];
+    bit                      coloc_checked[int];
+    longint                  row_end                        [64];
+    longint                  submit_cycle;
+    longint                  start_cycle;
+    longint                  end_cycle;
+    longint unsigned         bytes_start;
+    longint unsigned         read_bytes;
+    int                      max_in_flight;
 
     function new(string name_in);
       name = name_in;
@@ -231,7 +230,7 @@ package kme_tb_pkg;
       longint unsigned rows = 0;
       longint unsigned total;
       for (int r = 0; r < ceil_div(height, 64); r++) begin
-        int top    = 64 * r - ry;
+        int top = 64 * r - ry;
         int bottom = 64 * r + 63 + ry;
         if (top < 0) top = 0;
         if (bottom > height - 1) bottom = height - 1;
@@ -243,9 +242,21 @@ package kme_tb_pkg;
     endfunction
 
     function string describe();
-      return $sformatf("%s tag %0d %0dx%0d block %0d pitch %0d rx %0d ry %0d cap %0d limit %0d mode %02h early %0d",
-                       name, tag, width, height, block_size(), pitch, rx, ry, cap, limit,
-                       mode_value(), early);
+      return $sformatf(
+          "%s tag %0d %0dx%0d block %0d pitch %0d rx %0d ry %0d cap %0d limit %0d mode %02h early %0d",
+          name,
+          tag,
+          width,
+          height,
+          block_size(),
+          pitch,
+          rx,
+          ry,
+          cap,
+          limit,
+          mode_value(),
+          early
+      );
     endfunction
   endclass
 
@@ -257,33 +268,40 @@ package kme_tb_pkg;
     int result;
     if (picture.stem != "")
       result = kme_model_load(slot, picture.path(ten_bit), picture.frame, width, height, ten_bit);
-    else
-      result = kme_model_synth(slot, picture.kind, picture.seed, width, height, ten_bit);
+    else result = kme_model_synth(slot, picture.kind, picture.seed, width, height, ten_bit);
     if (result != 0)
-      fail($sformatf("model could not load %s at %0dx%0d, %0d bits", picture.describe(), width,
-                     height, ten_bit ? 10 : 8));
+      fail($sformatf(
+           "model could not load %s at %0dx%0d, %0d bits",
+           picture.describe(),
+           width,
+           height,
+           ten_bit ? 10 : 8
+           ));
   endfunction
 
   function automatic void load_job(kme_tb_job job);
     load_picture(KME_PIC_CUR, job.cur, job.width, job.height, job.ten_bit);
     load_picture(KME_PIC_REF0, job.ref0, job.width, job.height, job.ten_bit);
     if (job.two_ref) load_picture(KME_PIC_REF1, job.ref1, job.width, job.height, job.ten_bit);
-    for (int i = 0; i < 64; i++)
-      kme_model_set_cost(i, job.cost[i]);
+    for (int i = 0; i < 64; i++) kme_model_set_cost(i, job.cost[i]);
   endfunction
 
   function automatic void load_field(kme_tb_job job);
     kme_model_clear_field();
     if (!job.coloc) return;
     if (job.field_in.size() != job.units_x() * job.units_y())
-      fail($sformatf("%s: %0d co-located entries for %0d units", job.name, job.field_in.size(),
-                     job.units_x() * job.units_y()));
+      fail($sformatf(
+           "%s: %0d co-located entries for %0d units",
+           job.name,
+           job.field_in.size(),
+           job.units_x() * job.units_y()
+           ));
     for (int v = 0; v < job.units_y(); v++)
-      for (int u = 0; u < job.units_x(); u++) begin
-        bit [63:0] entry = job.field_in[v*job.units_x()+u];
-        kme_model_set_field(u, v, 0, int'($signed(entry[15:0])), int'($signed(entry[31:16])));
-        kme_model_set_field(u, v, 1, int'($signed(entry[47:32])), int'($signed(entry[63:48])));
-      end
+    for (int u = 0; u < job.units_x(); u++) begin
+      bit [63:0] entry = job.field_in[v*job.units_x()+u];
+      kme_model_set_field(u, v, 0, int'($signed(entry[15:0])), int'($signed(entry[31:16])));
+      kme_model_set_field(u, v, 1, int'($signed(entry[47:32])), int'($signed(entry[63:48])));
+    end
   endfunction
 
   // Expected records and output field from the model, and the block list
@@ -295,10 +313,18 @@ package kme_tb_pkg;
 
     load_job(job);
     if (job.coloc) load_field(job);
-    count = kme_model_run(job.block_code(), job.two_ref, job.rx, job.ry, job.cap, job.early,
-                          job.spatial, job.coloc, job.tag);
-    if (count < 0)
-      fail($sformatf("model refused %s", job.describe()));
+    count = kme_model_run(
+        job.block_code(),
+        job.two_ref,
+        job.rx,
+        job.ry,
+        job.cap,
+        job.early,
+        job.spatial,
+        job.coloc,
+        job.tag
+    );
+    if (count < 0) fail($sformatf("model refused %s", job.describe()));
     job.records.delete();
     job.predictors.delete();
     for (int i = 0; i < count; i++) begin
@@ -329,83 +355,86 @@ package kme_tb_pkg;
     job.field_out.delete();
     if (job.field_wr)
       for (int v = 0; v < job.units_y(); v++)
-        for (int u = 0; u < job.units_x(); u++) begin
-          bit [63:0] entry;
-          for (int c = 0; c < 4; c++)
-            entry[16*c+:16] = 16'(kme_model_field_out(u, v, c / 2, c % 2));
-          job.field_out.push_back(entry);
-        end
+      for (int u = 0; u < job.units_x(); u++) begin
+        bit [63:0] entry;
+        for (int c = 0; c < 4; c++) entry[16*c+:16] = 16'(kme_model_field_out(u, v, c / 2, c % 2));
+        job.field_out.push_back(entry);
+      end
 
     job.blocks_x.delete();
     job.blocks_y.delete();
     job.blocks_ref.delete();
     job.record_of.delete();
     for (int cy = 0; cy < ceil_div(job.height, 64); cy++)
-      for (int cx = 0; cx < ceil_div(job.width, 64); cx++)
-        for (int bi = 0; bi < 64 / size; bi++)
-          for (int bj = 0; bj < 64 / size; bj++)
-            for (int r = 0; r < job.refs(); r++) begin
-              int bx = 64 * cx + size * bj;
-              int by = 64 * cy + size * bi;
-              if (bx < job.width && by < job.height) begin
-                job.record_of[job.search_key(r, bx, by)] = job.blocks_x.size();
-                job.blocks_x.push_back(bx);
-                job.blocks_y.push_back(by);
-                job.blocks_ref.push_back(r);
-              end
-            end
+    for (int cx = 0; cx < ceil_div(job.width, 64); cx++)
+    for (int bi = 0; bi < 64 / size; bi++)
+    for (int bj = 0; bj < 64 / size; bj++)
+    for (int r = 0; r < job.refs(); r++) begin
+      int bx = 64 * cx + size * bj;
+      int by = 64 * cy + size * bi;
+      if (bx < job.width && by < job.height) begin
+        job.record_of[job.search_key(r, bx, by)] = job.blocks_x.size();
+        job.blocks_x.push_back(bx);
+        job.blocks_y.push_back(by);
+        job.blocks_ref.push_back(r);
+      end
+    end
     if (job.blocks_x.size() != count)
-      fail($sformatf("model gives %0d records for %s, the walk gives %0d",
-                     count, job.describe(), job.blocks_x.size()));
+      fail($sformatf(
+           "model gives %0d records for %s, the walk gives %0d",
+           count,
+           job.describe(),
+           job.blocks_x.size()
+           ));
   endfunction
 
   // ---------------------------------------------------------------------------
   // Memory contents, settings and statistics
   // ---------------------------------------------------------------------------
   class kme_tb_memory;
-    bit [255:0]      words[longint unsigned];
-    kme_tb_job       active;
+    bit              [255:0] words[longint unsigned];
+    kme_tb_job               active;
 
-    int              lat_min        = 100;
-    int              lat_max        = 300;
-    int              arready_pct    = 80;
-    int              rvalid_pct     = 85;
-    int              rready_bound   = 2000;
-    int              awready_pct    = 80;
-    int              wready_pct     = 80;
-    int              bvalid_pct     = 85;
-    int              wlat_min       = 2;
-    int              wlat_max       = 60;
-    int              slverr_burst   = 0;
-    int              slverr_beat    = 0;
-    int              slverr_source  = -1;
-    int              wslverr_write  = 0;
-    int              read_limit     = 32;
-    bit              error_all      = 0;
+    int                      lat_min                                = 100;
+    int                      lat_max                                = 300;
+    int                      arready_pct                            = 80;
+    int                      rvalid_pct                             = 85;
+    int                      rready_bound                           = 2000;
+    int                      awready_pct                            = 80;
+    int                      wready_pct                             = 80;
+    int                      bvalid_pct                             = 85;
+    int                      wlat_min                               = 2;
+    int                      wlat_max                               = 60;
+    int                      slverr_burst                           = 0;
+    int                      slverr_beat                            = 0;
+    int                      slverr_source                          = -1;
+    int                      wslverr_write                          = 0;
+    int                      read_limit                             = 32;
+    bit                      error_all                              = 0;
 
-    longint unsigned read_bytes     = 0;
-    longint unsigned bursts         = 0;
-    longint unsigned writes         = 0;
-    longint unsigned source_bursts[8];
-    int              in_flight      = 0;
-    int              max_in_flight  = 0;
-    int              slverr_count   = 0;
-    bit              slverr_sent    = 0;
-    longint unsigned slverr_addr    = 0;
-    int              slverr_area    = -1;
-    longint          slverr_cycle   = 0;
-    int              error_beats    = 0;
-    int              wslverr_count  = 0;
-    bit              wslverr_sent   = 0;
-    longint unsigned wslverr_addr   = 0;
-    longint          quiet_cycle    = -1;
-    int              writes_open    = 0;
+    longint unsigned         read_bytes                             = 0;
+    longint unsigned         bursts                                 = 0;
+    longint unsigned         writes                                 = 0;
+    longint unsigned         source_bursts                     [8];
+    int                      in_flight                              = 0;
+    int                      max_in_flight                          = 0;
+    int                      slverr_count                           = 0;
+    bit                      slverr_sent                            = 0;
+    longint unsigned         slverr_addr                            = 0;
+    int                      slverr_area                            = -1;
+    longint                  slverr_cycle                           = 0;
+    int                      error_beats                            = 0;
+    int                      wslverr_count                          = 0;
+    bit                      wslverr_sent                           = 0;
+    longint unsigned         wslverr_addr                           = 0;
+    longint                  quiet_cycle                            = -1;
+    int                      writes_open                            = 0;
 
     // Field beats touched by the running job, and each read beat as the
     // memory held it when its read was accepted
-    bit              field_reads[longint unsigned];
-    bit              field_writes[longint unsigned];
-    bit [255:0]      field_read_data[longint unsigned];
+    bit                      field_reads[longint unsigned];
+    bit                      field_writes[longint unsigned];
+    bit              [255:0] field_read_data[longint unsigned];
 
     function new();
       string text;
@@ -447,34 +476,32 @@ package kme_tb_pkg;
                        bit ten_bit, bit high_bits);
       int per_beat = ten_bit ? 16 : 32;
       for (int y = 0; y < height; y++)
-        for (int c = 0; c < ceil_div(width, per_beat); c++) begin
-          bit [255:0] word;
-          for (int k = 0; k < per_beat; k++) begin
-            int x = per_beat * c + k;
-            if (!ten_bit)
-              word[8*k+:8] = x < width ? 8'(kme_model_sample(slot, x, y)) : 8'($urandom);
-            else if (x >= width)
-              word[16*k+:16] = 16'($urandom);
-            else
-              word[16*k+:16] = {high_bits ? 6'($urandom) : 6'd0, 10'(kme_model_sample(slot, x, y))};
-          end
-          words[((base + longint'(y) * pitch) >> 5) + longint'(c)] = word;
+      for (int c = 0; c < ceil_div(width, per_beat); c++) begin
+        bit [255:0] word;
+        for (int k = 0; k < per_beat; k++) begin
+          int x = per_beat * c + k;
+          if (!ten_bit) word[8*k+:8] = x < width ? 8'(kme_model_sample(slot, x, y)) : 8'($urandom);
+          else if (x >= width) word[16*k+:16] = 16'($urandom);
+          else
+            word[16*k+:16] = {high_bits ? 6'($urandom) : 6'd0, 10'(kme_model_sample(slot, x, y))};
         end
+        words[((base+longint'(y)*pitch)>>5)+longint'(c)] = word;
+      end
     endfunction
 
     // Field rows as the engine sees them: the job's entries where given,
     // noise in the units past the right edge and everywhere else
     function void fill_field(longint unsigned base, kme_tb_job job, bit [63:0] entries[$]);
       for (int v = 0; v < job.units_y(); v++)
-        for (int c = 0; c < job.field_beats(); c++) begin
-          bit [255:0] word;
-          for (int k = 0; k < 4; k++) begin
-            int u = 4 * c + k;
-            word[64*k+:64] = u < job.units_x() && entries.size() != 0 ?
+      for (int c = 0; c < job.field_beats(); c++) begin
+        bit [255:0] word;
+        for (int k = 0; k < 4; k++) begin
+          int u = 4 * c + k;
+          word[64*k+:64] = u < job.units_x() && entries.size() != 0 ?
                              entries[v*job.units_x()+u] : {$urandom, $urandom};
-          end
-          words[((base + longint'(v) * job.field_pitch) >> 5) + longint'(c)] = word;
         end
+        words[((base+longint'(v)*job.field_pitch)>>5)+longint'(c)] = word;
+      end
     endfunction
 
     function bit [255:0] beat(longint unsigned address);
@@ -505,8 +532,9 @@ package kme_tb_pkg;
         return int'(`KME_SRC_REF0);
       if (job.two_ref && in_rows(address, job.ref1_base, job.pitch, job.height, job.row_bytes()))
         return int'(`KME_SRC_REF1);
-      if (job.coloc && in_rows(address, job.frd_base, job.field_pitch, job.units_y(),
-                               BEAT_BYTES * job.field_beats()))
+      if (job.coloc && in_rows(
+              address, job.frd_base, job.field_pitch, job.units_y(), BEAT_BYTES * job.field_beats()
+          ))
         return int'(`KME_SRC_FIELD_RD);
       return -1;
     endfunction
@@ -515,25 +543,40 @@ package kme_tb_pkg;
     function bit [31:0] field_strobes(longint unsigned address);
       int column = int'(((address - active.fwr_base) % active.field_pitch) / BEAT_BYTES);
       bit [31:0] strobes = 0;
-      for (int k = 0; k < 4; k++)
-        if (4 * column + k < active.units_x()) strobes[8*k+:8] = 8'hFF;
+      for (int k = 0; k < 4; k++) if (4 * column + k < active.units_x()) strobes[8*k+:8] = 8'hFF;
       return strobes;
     endfunction
 
     function void check_write(longint unsigned address, bit [31:0] strobes);
       longint unsigned key = address >> 5;
-      if (active == null)
-        fail($sformatf("AXI write at %h with no job running", address));
+      if (active == null) fail($sformatf("AXI write at %h with no job running", address));
       if (!active.field_wr)
         fail($sformatf("%s: AXI write at %h, FIELD_WR is clear", active.name, address));
-      if (!in_rows(address, active.fwr_base, active.field_pitch, active.units_y(),
-                   BEAT_BYTES * active.field_beats()))
-        fail($sformatf("%s: AXI write at %h outside the output field at %h (pitch %0d, %0d rows)",
-                       active.name, address, active.fwr_base, active.field_pitch,
-                       active.units_y()));
+      if (!in_rows(
+              address,
+              active.fwr_base,
+              active.field_pitch,
+              active.units_y(),
+              BEAT_BYTES * active.field_beats()
+          ))
+        fail($sformatf(
+             "%s: AXI write at %h outside the output field at %h (pitch %0d, %0d rows)",
+             active.name,
+             address,
+             active.fwr_base,
+             active.field_pitch,
+             active.units_y()
+             ));
       if (strobes != field_strobes(address))
-        fail($sformatf("%s: field write at %h with WSTRB %h, expected %h", active.name, address,
-                       strobes, field_strobes(address)));
+        fail($sformatf(
+             "%s: field write at %h with WSTRB %h, expected %h",
+             active.name,
+             address,
+             strobes,
+             field_strobes(
+                 address
+             )
+             ));
       if (field_writes.exists(key))
         fail($sformatf("%s: field beat at %h written twice", active.name, address));
       if (active.coloc && active.in_place && !field_reads.exists(key))
@@ -544,8 +587,7 @@ package kme_tb_pkg;
     function void write_beat(longint unsigned address, bit [255:0] data, bit [31:0] strobes);
       longint unsigned key = address >> 5;
       bit [255:0] word = beat(address);
-      for (int k = 0; k < 32; k++)
-        if (strobes[k]) word[8*k+:8] = data[8*k+:8];
+      for (int k = 0; k < 32; k++) if (strobes[k]) word[8*k+:8] = data[8*k+:8];
       words[key] = word;
     endfunction
 
@@ -558,10 +600,10 @@ package kme_tb_pkg;
       if (job == null || !job.field_wr) return;
       job.field_before.delete();
       for (int v = 0; v < job.units_y(); v++)
-        for (int c = 0; c < job.field_beats(); c++) begin
-          longint unsigned address = job.fwr_base + longint'(v) * job.field_pitch + BEAT_BYTES * c;
-          job.field_before[address >> 5] = beat(address);
-        end
+      for (int c = 0; c < job.field_beats(); c++) begin
+        longint unsigned address = job.fwr_base + longint'(v) * job.field_pitch + BEAT_BYTES * c;
+        job.field_before[address>>5] = beat(address);
+      end
     endfunction
   endclass
 
@@ -569,16 +611,16 @@ package kme_tb_pkg;
   // Scoreboard
   // ---------------------------------------------------------------------------
   class kme_tb_scoreboard;
-    kme_tb_memory    memory;
-    kme_tb_job       pending[$];
-    kme_tb_job       finished[$];
-    kme_tb_job       loaded;
-    int              irq_expect;
-    int              trailers;
-    int              records;
-    longint          last_trailer_cycle;
-    int              last_tag;
-    int              last_status = -1;
+    kme_tb_memory memory;
+    kme_tb_job    pending            [$];
+    kme_tb_job    finished           [$];
+    kme_tb_job    loaded;
+    int           irq_expect;
+    int           trailers;
+    int           records;
+    longint       last_trailer_cycle;
+    int           last_tag;
+    int           last_status             = -1;
 
     function new(kme_tb_memory memory_in);
       memory = memory_in;
@@ -629,15 +671,13 @@ package kme_tb_pkg;
     function bit on_beat(bit [127:0] beat, bit last, longint cycle);
       kme_tb_job job;
 
-      if (pending.size() == 0)
-        fail($sformatf("stream beat %h with no accepted job", beat));
+      if (pending.size() == 0) fail($sformatf("stream beat %h with no accepted job", beat));
       job = pending[0];
 
       if (beat[`KME_B_TYPE] == `KME_TYPE_RECORD) begin
-        if (last)
-          fail($sformatf("%s: tlast set on a record", job.name));
+        if (last) fail($sformatf("%s: tlast set on a record", job.name));
         check_record(job, beat);
-        job.row_end[int'(beat[`KME_B_BLOCK_Y]) / 64] = cycle;
+        job.row_end[int'(beat[`KME_B_BLOCK_Y])/64] = cycle;
         job.received++;
         records++;
         return 0;
@@ -649,14 +689,25 @@ package kme_tb_pkg;
       if (job.status == ST_DONE && job.field_wr) check_field(job);
       if (job.status == ST_DONE && job.coloc && memory.field_reads.size() !=
           job.units_y() * job.field_beats())
-        fail($sformatf("%s: %0d co-located beats read, the field has %0d", job.name,
-                       memory.field_reads.size(), job.units_y() * job.field_beats()));
+        fail($sformatf(
+             "%s: %0d co-located beats read, the field has %0d",
+             job.name,
+             memory.field_reads.size(),
+             job.units_y() * job.field_beats()
+             ));
       if (job.status == ST_DONE && job.coloc && job.coloc_checked.size() != job.records.size())
-        fail($sformatf("%s: co-located answers of %0d searches checked, the job has %0d",
-                       job.name, job.coloc_checked.size(), job.records.size()));
+        fail($sformatf(
+             "%s: co-located answers of %0d searches checked, the job has %0d",
+             job.name,
+             job.coloc_checked.size(),
+             job.records.size()
+             ));
       if (job.coloc)
-        note($sformatf("%s: co-located answers of %0d searches match the field in memory",
-                       job.name, job.coloc_checked.size()));
+        note($sformatf(
+             "%s: co-located answers of %0d searches match the field in memory",
+             job.name,
+             job.coloc_checked.size()
+             ));
       job.end_cycle        = cycle;
       job.read_bytes       = memory.read_bytes - job.bytes_start;
       job.max_in_flight    = memory.max_in_flight;
@@ -666,7 +717,7 @@ package kme_tb_pkg;
       last_trailer_cycle = cycle;
       last_tag    = job.tag;
       last_status = job.status;
-      if (job.status == ST_DONE)  irq_expect |= IRQ_DONE;
+      if (job.status == ST_DONE) irq_expect |= IRQ_DONE;
       if (job.status == ST_ERROR) irq_expect |= IRQ_ERROR;
       finished.push_back(job);
       void'(pending.pop_front());
@@ -688,45 +739,79 @@ package kme_tb_pkg;
     // read that beat, and also the model's value for the same search.
     function void check_coloc(int bx, int by, int ref_index, bit [`KME_PRED_N-1:0] avail,
                               bit [`KME_FV_W-1:0] coloc_x, bit [`KME_FV_W-1:0] coloc_y);
-      kme_tb_job       job = running();
-      longint unsigned address;
-      bit [63:0]       entry;
-      bit [15:0]       field_x;
-      bit [15:0]       field_y;
-      int              key;
-      int              index;
-      string           where;
+      kme_tb_job              job = running();
+      longint unsigned        address;
+      bit              [63:0] entry;
+      bit              [15:0] field_x;
+      bit              [15:0] field_y;
+      int                     key;
+      int                     index;
+      string                  where;
 
       if (job == null)
         fail($sformatf("predictor query for block (%0d,%0d) with no job running", bx, by));
       where = $sformatf("%s: block (%0d,%0d) reference %0d", job.name, bx, by, ref_index);
-      key = job.search_key(ref_index, bx, by);
+      key   = job.search_key(ref_index, bx, by);
       if (!job.record_of.exists(key))
         fail($sformatf("%s: predictor query for a search the job does not have", where));
       index = job.record_of[key];
       if (avail[`KME_PRED_COLOC] !== job.coloc)
-        fail($sformatf("%s: co-located predictor available %b with COLOC %0d", where,
-                       avail[`KME_PRED_COLOC], job.coloc));
+        fail($sformatf(
+             "%s: co-located predictor available %b with COLOC %0d",
+             where,
+             avail[`KME_PRED_COLOC],
+             job.coloc
+             ));
       if (!job.coloc) return;
 
       address = job.frd_base + longint'(by >> 4) * job.field_pitch +
                 ENTRY_BYTES * longint'(bx >> 4);
       if (!memory.field_read_data.exists(address >> 5))
-        fail($sformatf("%s: co-located answer before the field beat at %h was read", where,
-                       address));
-      entry   = memory.field_read_data[address >> 5][64*((address >> 3) & 3)+:64];
+        fail($sformatf("%s: co-located answer before the field beat at %h was read", where, address
+             ));
+      entry   = memory.field_read_data[address>>5][64*((address>>3)&3)+:64];
       field_x = entry[32*ref_index+:16];
       field_y = entry[32*ref_index+16+:16];
       if (coloc_x !== field_x || coloc_y !== field_y)
-        fail($sformatf("%s: co-located vector (%0d,%0d), field entry at %h holds (%0d,%0d)",
-                       where, $signed(coloc_x), $signed(coloc_y), address, $signed(field_x),
-                       $signed(field_y)));
-      if (int'($signed(field_x)) != job.model_coloc[index] >>> 16 ||
-          int'($signed(field_y)) != int'($signed(16'(job.model_coloc[index]))))
-        fail($sformatf("%s: field entry at %h holds (%0d,%0d), the model used (%0d,%0d)", where,
-                       address, $signed(field_x), $signed(field_y),
-                       job.model_coloc[index] >>> 16,
-                       int'($signed(16'(job.model_coloc[index])))));
+        fail($sformatf(
+             "%s: co-located vector (%0d,%0d), field entry at %h holds (%0d,%0d)",
+             where,
+             $signed(
+                 coloc_x
+             ),
+             $signed(
+                 coloc_y
+             ),
+             address,
+             $signed(
+                 field_x
+             ),
+             $signed(
+                 field_y
+             )
+             ));
+      if (int'($signed(
+              field_x
+          )) != job.model_coloc[index] >>> 16 || int'($signed(
+              field_y
+          )) != int'($signed(
+              16'(job.model_coloc[index])
+          )))
+        fail($sformatf(
+             "%s: field entry at %h holds (%0d,%0d), the model used (%0d,%0d)",
+             where,
+             address,
+             $signed(
+                 field_x
+             ),
+             $signed(
+                 field_y
+             ),
+             job.model_coloc[index] >>> 16,
+             int'($signed(
+                 16'(job.model_coloc[index])
+             ))
+             ));
       job.coloc_checked[key] = 1;
     endfunction
 
@@ -767,20 +852,28 @@ package kme_tb_pkg;
       int mvy = int'($signed(beat[`KME_B_MV_Y]));
 
       if (index >= job.records.size())
-        fail($sformatf("%s: record %0d past the %0d expected: %h",
-                       job.name, index, job.records.size(), beat));
+        fail($sformatf(
+             "%s: record %0d past the %0d expected: %h", job.name, index, job.records.size(), beat
+             ));
       select(job);
       check_invariants(job, index, beat);
 
       // Model sequence
       if (beat !== job.records[index])
-        fail($sformatf("%s: record %0d block (%0d,%0d) reference %0d\n  expected %h\n  seen     %h",
-                       job.name, index, job.blocks_x[index], job.blocks_y[index],
-                       job.blocks_ref[index], job.records[index], beat));
+        fail($sformatf(
+             "%s: record %0d block (%0d,%0d) reference %0d\n  expected %h\n  seen     %h",
+             job.name,
+             index,
+             job.blocks_x[index],
+             job.blocks_y[index],
+             job.blocks_ref[index],
+             job.records[index],
+             beat
+             ));
 
       job.cost_sum += int'(beat[`KME_B_COST]);
-      if (beat[`KME_B_CAP])   job.cap_flags++;
-      if (beat[`KME_B_EDGE])  job.edge_flags++;
+      if (beat[`KME_B_CAP]) job.cap_flags++;
+      if (beat[`KME_B_EDGE]) job.edge_flags++;
       if (beat[`KME_B_EARLY]) job.early_flags++;
       if (mvx == 0 && mvy == 0) job.zero_vectors++;
     endfunction
@@ -800,39 +893,82 @@ package kme_tb_pkg;
 
       // Fields and block position
       ref_index = int'(beat[`KME_B_REF]);
-      bx   = int'(beat[`KME_B_BLOCK_X]);
-      by   = int'(beat[`KME_B_BLOCK_Y]);
-      mvx  = int'($signed(beat[`KME_B_MV_X]));
-      mvy  = int'($signed(beat[`KME_B_MV_Y]));
-      sad  = int'(beat[`KME_B_SAD]);
+      bx = int'(beat[`KME_B_BLOCK_X]);
+      by = int'(beat[`KME_B_BLOCK_Y]);
+      mvx = int'($signed(beat[`KME_B_MV_X]));
+      mvy = int'($signed(beat[`KME_B_MV_Y]));
+      sad = int'(beat[`KME_B_SAD]);
       cost = int'(beat[`KME_B_COST]);
       if (beat[`KME_B_TYPE] != `KME_TYPE_RECORD || beat[`KME_B_BLOCK] != job.block_code() ||
-          beat[`KME_B_TAG] != job.tag[15:0] || beat[15:8] != 0 || beat[95:94] != 0 ||
-          beat[127:119] != 0)
+          beat[`KME_B_TAG] != job.tag[15:0] || beat[15] != 0 || beat[95:94] != 0 ||
+          beat[119] != 0)
         fail($sformatf("%s: record %0d has a wrong fixed field: %h", job.name, index, beat));
       if (bx != job.blocks_x[index] || by != job.blocks_y[index] ||
           ref_index != job.blocks_ref[index])
-        fail($sformatf("%s: record %0d is block (%0d,%0d) reference %0d, expected (%0d,%0d) reference %0d",
-                       job.name, index, bx, by, ref_index, job.blocks_x[index],
-                       job.blocks_y[index], job.blocks_ref[index]));
+        fail($sformatf(
+             "%s: record %0d is block (%0d,%0d) reference %0d, expected (%0d,%0d) reference %0d",
+             job.name,
+             index,
+             bx,
+             by,
+             ref_index,
+             job.blocks_x[index],
+             job.blocks_y[index],
+             job.blocks_ref[index]
+             ));
 
       // Flags
       if (beat[`KME_B_EARLY] && (!beat[`KME_B_CAP] || job.early == 0 || cost >= job.early))
-        fail($sformatf("%s: record %0d early flag with cap %0d, cost %0d, EARLY %0d", job.name,
-                       index, beat[`KME_B_CAP], cost, job.early));
+        fail($sformatf(
+             "%s: record %0d early flag with cap %0d, cost %0d, EARLY %0d",
+             job.name,
+             index,
+             beat[`KME_B_CAP],
+             cost,
+             job.early
+             ));
 
       // Window, SAD and cost at the reported vector
       predict(job, ref_index, bx, by, pmvx, pmvy);
+      if (int'($signed(beat[`KME_B_PMV_X])) != pmvx || int'($signed(beat[`KME_B_PMV_Y])) != pmvy)
+        fail($sformatf(
+             "%s: record %0d pmv (%0d,%0d), expected (%0d,%0d)",
+             job.name,
+             index,
+             $signed(
+                 beat[`KME_B_PMV_X]
+             ),
+             $signed(
+                 beat[`KME_B_PMV_Y]
+             ),
+             pmvx,
+             pmvy
+             ));
       if (abs_int(mvx) > job.rx || abs_int(mvy) > job.ry)
-        fail($sformatf("%s: record %0d vector (%0d,%0d) outside the window", job.name, index,
-                       mvx, mvy));
+        fail($sformatf(
+             "%s: record %0d vector (%0d,%0d) outside the window", job.name, index, mvx, mvy));
       if (sad != kme_model_direct_sad(ref_index, bx, by, size, mvx, mvy))
-        fail($sformatf("%s: record %0d SAD %0d, direct SAD %0d", job.name, index, sad,
-                       kme_model_direct_sad(ref_index, bx, by, size, mvx, mvy)));
+        fail($sformatf(
+             "%s: record %0d SAD %0d, direct SAD %0d",
+             job.name,
+             index,
+             sad,
+             kme_model_direct_sad(
+                 ref_index, bx, by, size, mvx, mvy
+             )
+             ));
       if (cost != kme_model_direct_cost(ref_index, bx, by, size, mvx, mvy, pmvx, pmvy))
-        fail($sformatf("%s: record %0d cost %0d, direct cost %0d with pmv (%0d,%0d)", job.name,
-                       index, cost, kme_model_direct_cost(ref_index, bx, by, size, mvx, mvy,
-                                                          pmvx, pmvy), pmvx, pmvy));
+        fail($sformatf(
+             "%s: record %0d cost %0d, direct cost %0d with pmv (%0d,%0d)",
+             job.name,
+             index,
+             cost,
+             kme_model_direct_cost(
+                 ref_index, bx, by, size, mvx, mvy, pmvx, pmvy
+             ),
+             pmvx,
+             pmvy
+             ));
 
       // A converged search has seen every small-diamond neighbor in the
       // window, so this holds whenever CAP is clear, EDGE or not.
@@ -842,10 +978,23 @@ package kme_tb_pkg;
         for (int k = 0; k < 4; k++) begin
           int nx = mvx + dx[k];
           int ny = mvy + dy[k];
-          if (abs_int(nx) <= job.rx && abs_int(ny) <= job.ry &&
-              kme_model_direct_cost(ref_index, bx, by, size, nx, ny, pmvx, pmvy) < cost)
-            fail($sformatf("%s: record %0d at (%0d,%0d) cost %0d, neighbor (%0d,%0d) costs less",
-                           job.name, index, mvx, mvy, cost, nx, ny));
+          if (abs_int(
+                  nx
+              ) <= job.rx && abs_int(
+                  ny
+              ) <= job.ry && kme_model_direct_cost(
+                  ref_index, bx, by, size, nx, ny, pmvx, pmvy
+              ) < cost)
+            fail($sformatf(
+                 "%s: record %0d at (%0d,%0d) cost %0d, neighbor (%0d,%0d) costs less",
+                 job.name,
+                 index,
+                 mvx,
+                 mvy,
+                 cost,
+                 nx,
+                 ny
+                 ));
         end
       end
 
@@ -854,17 +1003,24 @@ package kme_tb_pkg;
 
     function void check_trailer(kme_tb_job job, bit [127:0] beat);
       int status = int'(beat[`KME_B_STATUS]);
-      int count  = int'(beat[`KME_B_COUNT]);
+      int count = int'(beat[`KME_B_COUNT]);
 
       if (beat[7:2] != 0 || beat[15:10] != 0 || beat[127:64] != 0)
         fail($sformatf("%s: trailer has non-zero unlisted bits: %h", job.name, beat));
       if (beat[`KME_B_TAG] != job.tag[15:0])
         fail($sformatf("%s: trailer tag %0d, expected %0d", job.name, beat[`KME_B_TAG], job.tag));
       if (!job.allowed[status])
-        fail($sformatf("%s: trailer status %s, allowed mask %b", job.name, status_name(status),
-                       job.allowed[3:0]));
+        fail($sformatf(
+             "%s: trailer status %s, allowed mask %b",
+             job.name,
+             status_name(
+                 status
+             ),
+             job.allowed[3:0]
+             ));
       if (count != job.received)
-        fail($sformatf("%s: trailer count %0d, %0d records were sent", job.name, count, job.received));
+        fail($sformatf("%s: trailer count %0d, %0d records were sent", job.name, count, job.received
+             ));
       if (status == ST_DONE && count != job.records.size())
         fail($sformatf("%s: done with %0d records of %0d", job.name, count, job.records.size()));
       if (status == ST_FLUSHED && count != 0)
@@ -879,36 +1035,72 @@ package kme_tb_pkg;
     // of the units past the right edge are as they were before the job
     function void check_field(kme_tb_job job);
       if (memory.field_writes.size() != job.units_y() * job.field_beats())
-        fail($sformatf("%s: %0d field beats written, the field has %0d", job.name,
-                       memory.field_writes.size(), job.units_y() * job.field_beats()));
+        fail($sformatf(
+             "%s: %0d field beats written, the field has %0d",
+             job.name,
+             memory.field_writes.size(),
+             job.units_y() * job.field_beats()
+             ));
       for (int v = 0; v < job.units_y(); v++)
-        for (int c = 0; c < job.field_beats(); c++) begin
-          longint unsigned address = job.fwr_base + longint'(v) * job.field_pitch + BEAT_BYTES * c;
-          bit [255:0]      seen    = memory.beat(address);
-          bit [255:0]      original = job.field_before[address >> 5];
-          for (int k = 0; k < 4; k++) begin
-            int u = 4 * c + k;
-            if (u < job.units_x() && seen[64*k+:64] !== job.field_out[v*job.units_x()+u])
-              fail($sformatf("%s: field unit (%0d,%0d) at %h holds %h, expected %h", job.name, u,
-                             v, address + ENTRY_BYTES * k, seen[64*k+:64],
-                             job.field_out[v*job.units_x()+u]));
-            if (u >= job.units_x() && seen[64*k+:64] !== original[64*k+:64])
-              fail($sformatf("%s: field unit (%0d,%0d) past the right edge changed from %h to %h",
-                             job.name, u, v, original[64*k+:64], seen[64*k+:64]));
-          end
+      for (int c = 0; c < job.field_beats(); c++) begin
+        longint unsigned address = job.fwr_base + longint'(v) * job.field_pitch + BEAT_BYTES * c;
+        bit [255:0] seen = memory.beat(address);
+        bit [255:0] original = job.field_before[address>>5];
+        for (int k = 0; k < 4; k++) begin
+          int u = 4 * c + k;
+          if (u < job.units_x() && seen[64*k+:64] !== job.field_out[v*job.units_x()+u])
+            fail($sformatf(
+                 "%s: field unit (%0d,%0d) at %h holds %h, expected %h",
+                 job.name,
+                 u,
+                 v,
+                 address + ENTRY_BYTES * k,
+                 seen[64*k+:64],
+                 job.field_out[v*job.units_x()+u]
+                 ));
+          if (u >= job.units_x() && seen[64*k+:64] !== original[64*k+:64])
+            fail($sformatf(
+                 "%s: field unit (%0d,%0d) past the right edge changed from %h to %h",
+                 job.name,
+                 u,
+                 v,
+                 original[64*k+:64],
+                 seen[64*k+:64]
+                 ));
         end
-      note($sformatf("%s: %0d field beats written and checked at %h", job.name,
-                     memory.field_writes.size(), job.fwr_base));
+      end
+      note($sformatf(
+           "%s: %0d field beats written and checked at %h",
+           job.name,
+           memory.field_writes.size(),
+           job.fwr_base
+           ));
     endfunction
 
     function void report(kme_tb_job job);
       longint cycles = job.end_cycle - job.start_cycle;
-      note($sformatf("%s: %s, %0d of %0d records, %0d cap %0d edge %0d early %0d zero vectors",
-                     job.describe(), status_name(job.status), job.count, job.records.size(),
-                     job.cap_flags, job.edge_flags, job.early_flags, job.zero_vectors));
-      note($sformatf("%s: %0d cycles, %.1f cycles per CTU, %0d bytes read, %.3f of ideal, %0d reads in flight at most",
-                     job.name, cycles, real'(cycles) / real'(job.ctus()), job.read_bytes,
-                     real'(job.read_bytes) / real'(job.ideal_bytes()), job.max_in_flight));
+      note($sformatf(
+           "%s: %s, %0d of %0d records, %0d cap %0d edge %0d early %0d zero vectors",
+           job.describe(),
+           status_name(
+               job.status
+           ),
+           job.count,
+           job.records.size(),
+           job.cap_flags,
+           job.edge_flags,
+           job.early_flags,
+           job.zero_vectors
+           ));
+      note($sformatf(
+           "%s: %0d cycles, %.1f cycles per CTU, %0d bytes read, %.3f of ideal, %0d reads in flight at most",
+           job.name,
+           cycles,
+           real'(cycles) / real'(job.ctus()),
+           job.read_bytes,
+           real'(job.read_bytes) / real'(job.ideal_bytes()),
+           job.max_in_flight
+           ));
     endfunction
   endclass
 

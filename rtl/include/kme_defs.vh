@@ -136,6 +136,8 @@
 `define KME_B_MV_Y         71:64
 `define KME_B_SAD          93:72
 `define KME_B_COST         118:96
+`define KME_B_PMV_X        127:120
+`define KME_B_PMV_Y        14:8
 `define KME_B_COUNT        63:32
 
 // -----------------------------------------------------------------------------
@@ -174,7 +176,7 @@
 `define KME_REG_COST_LAST     12'h17C
 
 `define KME_ID_VALUE          32'h4B4D_4531
-`define KME_VERSION_VALUE     32'h0000_0100
+`define KME_VERSION_VALUE     32'h0000_0101
 
 // CTRL bits
 `define KME_CTRL_SUBMIT       0
@@ -243,5 +245,8 @@
 `define KME_J_RD_LIMIT        327:322
 `define KME_J_COST            1351:328
 `define KME_JOB_W             1352
+`define KME_J_TAG_LSB         306
+`define KME_J_WIDTH_LSB       232
+`define KME_J_HEIGHT_LSB      245
 
 `endif

@@ -111,6 +111,8 @@ module search_bound (
   logic [    `KME_SAD_W-1:0] res_done_sad;
   logic [   `KME_COST_W-1:0] res_done_cost;
   logic [   `KME_FLAG_W-1:0] res_done_flags;
+  logic [   `KME_MV_X_W-1:0] res_done_pmv_x;
+  logic [   `KME_MV_Y_W-1:0] res_done_pmv_y;
   logic                      pctu_valid;
   logic                      pctu_half;
   logic [`KME_CTU_IDX_W-1:0] pctu_col;

@@ -246,7 +246,7 @@ module tb_regs;
   function automatic logic [31:0] spec_reset(input logic [11:0] address);
     case (address)
       A_ID: return 32'h4B4D_4531;
-      A_VERSION: return 32'h0000_0100;
+      A_VERSION: return 32'h0000_0101;
       A_MODE: return 32'h0000_0001;
       A_RANGE: return 32'h0000_2040;
       A_SEARCH: return 32'h0000_0010;
@@ -269,7 +269,7 @@ module tb_regs;
     a = {address[11:2], 2'b00};
     case (a)
       A_ID: return 32'h4B4D_4531;
-      A_VERSION: return 32'h0000_0100;
+      A_VERSION: return 32'h0000_0101;
       A_STATUS: return {28'd0, draining, level, busy};
       A_IRQ_STATUS: return {27'd0, m_irq};
       A_ERR_ADDR_LO: return m_err_addr[31:0];

@@ -68,6 +68,8 @@ module tb_results;
   reg  [      `KME_SAD_W-1:0] done_sad;
   reg  [     `KME_COST_W-1:0] done_cost;
   reg  [     `KME_FLAG_W-1:0] done_flags;
+  reg  [     `KME_MV_X_W-1:0] done_pmv_x;
+  reg  [     `KME_MV_Y_W-1:0] done_pmv_y;
   reg                         trl_valid;
   wire                        trl_ready;
   reg  [                15:0] trl_tag;
@@ -99,6 +101,8 @@ module tb_results;
       .done_sad     (done_sad),
       .done_cost    (done_cost),
       .done_flags   (done_flags),
+      .done_pmv_x   (done_pmv_x),
+      .done_pmv_y   (done_pmv_y),
       .trl_valid    (trl_valid),
       .trl_ready    (trl_ready),
       .trl_tag      (trl_tag),
@@ -127,6 +131,8 @@ module tb_results;
   bit          [ 21:0] rec_sad                   [MAX_CTU] [DEPTH];
   bit          [ 22:0] rec_cost                  [MAX_CTU] [DEPTH];
   bit          [  2:0] rec_flags                 [MAX_CTU] [DEPTH];
+  bit          [  7:0] rec_pmvx                  [MAX_CTU] [DEPTH];
+  bit          [  6:0] rec_pmvy                  [MAX_CTU] [DEPTH];
   bit                  written                   [MAX_CTU] [DEPTH];
   int unsigned         finished_at               [MAX_CTU] [DEPTH];
   int                  first_seq                 [MAX_CTU];
@@ -205,20 +211,22 @@ module tb_results;
   // ---------------------------------------------------------------------------
   function automatic bit [127:0] record_beat(input int k, input int i);
     bit [127:0] beat;
-    beat         = '0;
-    beat[1:0]    = 2'd1;
-    beat[2]      = rec_ref[k][i];
-    beat[4:3]    = prm_block;
-    beat[5]      = rec_flags[k][i][`KME_FLAG_CAP];
-    beat[6]      = rec_flags[k][i][`KME_FLAG_EDGE];
-    beat[7]      = rec_flags[k][i][`KME_FLAG_EARLY];
-    beat[31:16]  = prm_tag;
-    beat[43:32]  = rec_bx[k][i];
-    beat[55:44]  = rec_by[k][i];
-    beat[63:56]  = rec_mvx[k][i];
-    beat[71:64]  = {rec_mvy[k][i][6], rec_mvy[k][i]};
-    beat[93:72]  = rec_sad[k][i];
-    beat[118:96] = rec_cost[k][i];
+    beat          = '0;
+    beat[1:0]     = 2'd1;
+    beat[2]       = rec_ref[k][i];
+    beat[4:3]     = prm_block;
+    beat[5]       = rec_flags[k][i][`KME_FLAG_CAP];
+    beat[6]       = rec_flags[k][i][`KME_FLAG_EDGE];
+    beat[7]       = rec_flags[k][i][`KME_FLAG_EARLY];
+    beat[31:16]   = prm_tag;
+    beat[43:32]   = rec_bx[k][i];
+    beat[55:44]   = rec_by[k][i];
+    beat[63:56]   = rec_mvx[k][i];
+    beat[71:64]   = {rec_mvy[k][i][6], rec_mvy[k][i]};
+    beat[93:72]   = rec_sad[k][i];
+    beat[118:96]  = rec_cost[k][i];
+    beat[127:120] = rec_pmvx[k][i];
+    beat[14:8]    = rec_pmvy[k][i];
     return beat;
   endfunction
 
@@ -345,6 +353,8 @@ module tb_results;
         rec_sad[k][i]   = 22'($urandom);
         rec_cost[k][i]  = 23'($urandom);
         rec_flags[k][i] = 3'($urandom);
+        rec_pmvx[k][i]  = 8'($urandom);
+        rec_pmvy[k][i]  = 7'($urandom);
         written[k][i]   = 1'b0;
         order[k][i]     = i;
       end
@@ -520,6 +530,8 @@ module tb_results;
             done_sad     = rec_sad[k][i];
             done_cost    = rec_cost[k][i];
             done_flags   = rec_flags[k][i];
+            done_pmv_x   = rec_pmvx[k][i];
+            done_pmv_y   = rec_pmvy[k][i];
           end
         end
       end
@@ -536,6 +548,7 @@ module tb_results;
     if (!done_valid) begin
       done_block_x = 12'($urandom);
       done_sad     = 22'($urandom);
+      done_pmv_x   = 8'($urandom);
     end
   endtask
 

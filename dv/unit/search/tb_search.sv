@@ -75,6 +75,8 @@ module tb_search;
   logic [     `KME_SAD_W-1:0] res_done_sad;
   logic [    `KME_COST_W-1:0] res_done_cost;
   logic [    `KME_FLAG_W-1:0] res_done_flags;
+  logic [    `KME_MV_X_W-1:0] res_done_pmv_x;
+  logic [    `KME_MV_Y_W-1:0] res_done_pmv_y;
   logic                       idle;
   logic                       done;
 
@@ -186,6 +188,8 @@ module tb_search;
       .res_done_sad        (res_done_sad),
       .res_done_cost       (res_done_cost),
       .res_done_flags      (res_done_flags),
+      .res_done_pmv_x      (res_done_pmv_x),
+      .res_done_pmv_y      (res_done_pmv_y),
       .pctu_valid          (pctu_valid),
       .pctu_ready          (pctu_ready),
       .pctu_half           (pctu_half),
@@ -253,52 +257,52 @@ module tb_search;
   // ---------------------------------------------------------------------------
   // Job bookkeeping
   // ---------------------------------------------------------------------------
-  int                        cycle;
-  int                        walk_k;
-  int                        accepted;
-  int                        allocated;
-  int                        released;
-  int                        rows_released;
-  int                        started;
-  int                        finished;
-  int                        fill_k;
-  int                        fill_at;
-  bit                        fill_wait;
-  int                        slot_ctu              [ 4];
-  bit                        half_busy             [ 2];
-  int                        half_free_at          [ 2];
-  bit                        got                   [];
-  int                        stat_cap;
-  int                        stat_edge;
-  int                        stat_early;
-  int                        stat_nonzero;
-  int                        sad_cycles;
-  int                        cover_finish_together;
-  int                        job_cycles;
-  int                        pred_taken;
-  int                        retired;
-  bit                        pred_half_busy        [ 2];
-  int                        pred_half_free_at     [ 2];
-  bit                        queried               [ 2] [];
-  int                        report_cycle          [ 2] [];
-  int                        query_order_max;
-  int                        cover_reorder;
-  int                        cover_coloc_outside;
-  int                        cover_coloc_repeat;
-  int                        cover_answer_wait;
-  int                        cb_reads;
-  int                        tile_reads;
-  int                        expect_sad = -1;
-  logic                      pa_pipe_valid;
-  logic [   `KME_PRED_N-1:0] pa_pipe_avail;
-  int                        pa_pipe_x             [ 4];
-  int                        pa_pipe_y             [ 4];
-  int                        pa_pipe_pmv_x;
-  int                        pa_pipe_pmv_y;
+  int                     cycle;
+  int                     walk_k;
+  int                     accepted;
+  int                     allocated;
+  int                     released;
+  int                     rows_released;
+  int                     started;
+  int                     finished;
+  int                     fill_k;
+  int                     fill_at;
+  bit                     fill_wait;
+  int                     slot_ctu              [ 4];
+  bit                     half_busy             [ 2];
+  int                     half_free_at          [ 2];
+  bit                     got                   [];
+  int                     stat_cap;
+  int                     stat_edge;
+  int                     stat_early;
+  int                     stat_nonzero;
+  int                     sad_cycles;
+  int                     cover_finish_together;
+  int                     job_cycles;
+  int                     pred_taken;
+  int                     retired;
+  bit                     pred_half_busy        [ 2];
+  int                     pred_half_free_at     [ 2];
+  bit                     queried               [ 2] [];
+  int                     report_cycle          [ 2] [];
+  int                     query_order_max;
+  int                     cover_reorder;
+  int                     cover_coloc_outside;
+  int                     cover_coloc_repeat;
+  int                     cover_answer_wait;
+  int                     cb_reads;
+  int                     tile_reads;
+  int                     expect_sad = -1;
+  logic                   pa_pipe_valid;
+  logic [`KME_PRED_N-1:0] pa_pipe_avail;
+  int                     pa_pipe_x             [ 4];
+  int                     pa_pipe_y             [ 4];
+  int                     pa_pipe_pmv_x;
+  int                     pa_pipe_pmv_y;
   localparam int CB_LAT = `KME_CB_RD_LAT;
-  logic                      cb_pipe_valid         [CB_LAT-1];
-  logic [    `KME_TAG_W-1:0] cb_pipe_tag           [CB_LAT-1];
-  logic [`KME_TILE_BITS-1:0] cb_pipe_tile          [CB_LAT-1];
+  logic                      cb_pipe_valid[CB_LAT-1];
+  logic [    `KME_TAG_W-1:0] cb_pipe_tag  [CB_LAT-1];
+  logic [`KME_TILE_BITS-1:0] cb_pipe_tile [CB_LAT-1];
 
   localparam int SLOTS = 128;
 
@@ -583,12 +587,12 @@ module tb_search;
         fill_wait = 0;
       end
     end
-    cb_slot_full  <= full;
+    cb_slot_full <= full;
 
-    cb_rd_ready   <= chance(cb_ready_pct);
-    cb_rs_valid   <= cb_pipe_valid[CB_LAT-2];
-    cb_rs_tag     <= cb_pipe_tag[CB_LAT-2];
-    cb_rs_tile    <= cb_pipe_tile[CB_LAT-2];
+    cb_rd_ready  <= chance(cb_ready_pct);
+    cb_rs_valid  <= cb_pipe_valid[CB_LAT-2];
+    cb_rs_tag    <= cb_pipe_tag[CB_LAT-2];
+    cb_rs_tile   <= cb_pipe_tile[CB_LAT-2];
     for (int i = CB_LAT - 2; i > 0; i--) begin
       cb_pipe_valid[i] <= cb_pipe_valid[i-1];
       cb_pipe_tag[i]   <= cb_pipe_tag[i-1];
@@ -710,6 +714,28 @@ module tb_search;
                  cost,
                  flags
                  ));
+          begin
+            bit pavail[4];
+            int px[4], py[4], pmvx, pmvy;
+            model_predictors(r, bx, by, pavail, px, py);
+            pmvx = median3(px[0], px[1], px[2]);
+            pmvy = median3(py[0], py[1], py[2]);
+            if (int'($signed(res_done_pmv_x)) != pmvx || int'($signed(res_done_pmv_y)) != pmvy)
+              fail($sformatf(
+                   "block (%0d, %0d) ref %0d: pmv (%0d, %0d), expected (%0d, %0d)",
+                   bx,
+                   by,
+                   r,
+                   $signed(
+                       res_done_pmv_x
+                   ),
+                   $signed(
+                       res_done_pmv_y
+                   ),
+                   pmvx,
+                   pmvy
+                   ));
+          end
           if (expect_sad >= 0 && sad != expect_sad)
             fail($sformatf("block (%0d, %0d): model SAD %0d, expected %0d", bx, by, sad, expect_sad
                  ));
