@@ -183,8 +183,23 @@ module kme_fetch_cur #(
   assign rows_left = {2'b00, prm_height} - ctu_y;
   assign pitch_rows = {{(ADDR_W - 22) {1'b0}}, prm_pitch, 6'd0};
   assign pitch_wide = {{(ADDR_W - 16) {1'b0}}, prm_pitch};
-  assign field_rows = {{(ADDR_W - 18) {1'b0}}, prm_field_pitch, 2'd0};
-  assign field_wide = {{(ADDR_W - 16) {1'b0}}, prm_field_pitch};
+
+  // The field parameters are not read at all without the field path, so its
+  // ports can be left open
+  wire [ADDR_W-1:0] field_base;
+
+  generate
+    if (FIELD != 0) begin : g_field_prm
+      assign field_rows = {{(ADDR_W - 18) {1'b0}}, prm_field_pitch, 2'd0};
+      assign field_wide = {{(ADDR_W - 16) {1'b0}}, prm_field_pitch};
+      assign field_base = prm_field_base;
+    end else begin : g_no_field_prm
+      assign field_rows = {ADDR_W{1'b0}};
+      assign field_wide = {ADDR_W{1'b0}};
+      assign field_base = {ADDR_W{1'b0}};
+    end
+  endgenerate
+
   assign ctu_byte   = prm_ten_bit ? {{(ADDR_W - 15) {1'b0}}, ctu_x, 1'b0} :
                                     {{(ADDR_W - 14) {1'b0}}, ctu_x};
   assign field_byte = {{(ADDR_W - IDX_W - 5) {1'b0}}, col_reg, 5'd0};
@@ -242,7 +257,7 @@ module kme_fetch_cur #(
         if (start) begin
           state_next = ST_DESC;
           anchor_next = prm_base;
-          field_anchor_next = prm_field_base;
+          field_anchor_next = field_base;
           slot_next = 2'd0;
         end
       end

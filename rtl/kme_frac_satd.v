@@ -42,13 +42,13 @@ module kme_frac_satd (
   function [2*SUM_W-1:0] compress;
     input [SUM_W-1:0] a;
     input [SUM_W-1:0] b;
-    input [SUM_W-1:0] c;
+    input [SUM_W-1:0] e;
     input [SUM_W-1:0] d;
     reg [SUM_W-1:0] part_sum;
     reg [SUM_W-1:0] part_carry;
     begin
-      part_sum = a ^ b ^ c;
-      part_carry = ((a & b) | (a & c) | (b & c)) << 1;
+      part_sum = a ^ b ^ e;
+      part_carry = ((a & b) | (a & e) | (b & e)) << 1;
       compress = {
         ((part_sum & part_carry) | (part_sum & d) | (part_carry & d)) << 1,
         part_sum ^ part_carry ^ d

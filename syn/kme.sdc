@@ -1,5 +1,5 @@
 # =============================================================================
-# kme.sdc : timing constraints of the engine, 333 MHz
+# kme.sdc : timing constraints of both engines, 333 MHz
 # =============================================================================
 # Units follow the first Liberty library read, picoseconds for ASAP7.
 
@@ -19,6 +19,7 @@ set port_shares {
   s_axil_       0.20       0.02       0.20        0.02
   m_axi_        0.20       0.02       0.20        0.02
   m_axis_       0.20       0.02       0.20        0.02
+  s_axis_       0.20       0.02       0.20        0.02
   irq           -          -          0.40        0.02
 }
 
