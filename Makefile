@@ -7,12 +7,15 @@ ONLY   ?=
 
 include tools/tools.mk
 
-RTL_LIST   := rtl/kme.f
-UNIT_LIST  := $(sort $(wildcard dv/tests/unit_*.list))
-TOP_LIST   := dv/tests/top.list
+RTL_LIST       := rtl/kme.f
+FRAC_LIST      := rtl/kme_frac.f
+UNIT_LIST      := $(sort $(wildcard dv/tests/unit_*.list))
+TOP_LIST       := dv/tests/top.list
+FRAC_TOP_LIST  := dv/tests/frac_top.list
+SYS_TOP_LIST   := dv/tests/sys_top.list
 
-.PHONY: all check lint test test-unit test-top test-long test-verilator coverage coverage-full inputs \
-  model-test elab formal synth pnr equiv netsim mutants mutants-proofs clean
+.PHONY: all check lint test test-unit test-top test-frac test-long test-verilator coverage coverage-full \
+  inputs model-test elab formal synth synth-frac pnr equiv netsim mutants mutants-proofs clean
 
 all: check
 
@@ -20,25 +23,38 @@ all: check
 check: lint test test-verilator coverage elab formal mutants
 
 # -----------------------------------------------------------------------------
-# Lint: Verilator -Wall and slang on the shipped file list
+# Lint: Verilator -Wall and slang on each shipped file list
 # -----------------------------------------------------------------------------
+# The refinement engine leaves the fetch engine's field ports open, because
+# FIELD = 0 removes the logic behind them, so slang's empty-connection
+# warnings are off for that list. Verilator waives the same ports in
+# rtl/lint/waivers.vlt.
 lint:
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_top \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(RTL_LIST)
 	slang --top kme_top -Weverything -f rtl/kme_macros.f -f $(RTL_LIST)
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_frac_top \
+	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(FRAC_LIST)
+	slang --top kme_frac_top -Weverything -Wno-empty-input-connection -Wno-empty-output-connection \
+	  -f rtl/kme_macros.f -f $(FRAC_LIST)
 
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
 test: inputs model-test
 	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(if $(ONLY),--only $(ONLY)) \
-	  $(UNIT_LIST) $(TOP_LIST)
+	  $(UNIT_LIST) $(TOP_LIST) $(FRAC_TOP_LIST) $(SYS_TOP_LIST)
 
 test-unit:
 	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(if $(ONLY),--only $(ONLY)) $(UNIT_LIST)
 
 test-top: inputs
 	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(if $(ONLY),--only $(ONLY)) $(TOP_LIST)
+
+# The refinement engine's own unit and top-level rows and the system rows
+test-frac: inputs model-test
+	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(if $(ONLY),--only $(ONLY)) \
+	  $(filter dv/tests/unit_frac_%,$(UNIT_LIST)) $(FRAC_TOP_LIST) $(SYS_TOP_LIST)
 
 # Jobs too long for continuous integration, such as the largest picture
 test-long: inputs
@@ -56,19 +72,21 @@ test-verilator: inputs
 	  || (tail -20 $(BUILD)/verilator_run.log; exit 1)
 	grep -q '^TEST PASSED' $(BUILD)/verilator_run.log && echo "Verilator build of the testbench: TEST PASSED"
 
-# Line and branch coverage of the shipped RTL, each bench built once by
-# Verilator. Continuous integration leaves out the search unit list, whose
-# rows take the most time and reach no point that the others miss.
-COVERAGE_LISTS := $(filter-out dv/tests/unit_search.list,$(UNIT_LIST)) $(TOP_LIST)
+# Line and branch coverage of the integer engine's shipped RTL, each bench
+# built once by Verilator. Continuous integration leaves out the search unit
+# list, whose rows take the most time and reach no point that the others miss.
+INT_UNIT_LIST  := $(filter-out dv/tests/unit_frac_%,$(UNIT_LIST))
+COVERAGE_LISTS := $(filter-out dv/tests/unit_search.list,$(INT_UNIT_LIST)) $(TOP_LIST)
 
 coverage: inputs
 	python3 dv/coverage/run_coverage.py --build $(BUILD)/coverage --jobs $(JOBS) $(COVERAGE_LISTS)
 
 coverage-full: inputs
-	python3 dv/coverage/run_coverage.py --build $(BUILD)/coverage --jobs $(JOBS) $(UNIT_LIST) $(TOP_LIST)
+	python3 dv/coverage/run_coverage.py --build $(BUILD)/coverage --jobs $(JOBS) $(INT_UNIT_LIST) $(TOP_LIST)
 
 model-test:
 	bash dv/model/model_test.sh $(BUILD)/model
+	bash dv/frac_model/model_test.sh $(BUILD)/frac_model
 
 inputs:
 	bash dv/tests/cases/make_inputs.sh build/inputs
@@ -84,9 +102,13 @@ formal:
 # -----------------------------------------------------------------------------
 elab:
 	$(ELAB_CMD) $(RTL_LIST)
+	$(ELAB_FRAC_CMD) $(FRAC_LIST)
 
 synth:
 	bash tools/synth.sh $(BUILD)/synth
+
+synth-frac:
+	bash tools/synth.sh $(BUILD)/synth_frac $(FRAC_LIST) kme_frac_top
 
 # -----------------------------------------------------------------------------
 # Netlist checks, outside continuous integration
