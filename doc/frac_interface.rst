@@ -62,10 +62,12 @@ value, empties the job queue and the input FIFO, abandons the running job
 without a trailer and forgets every read in flight. A transfer can be offered
 and accepted in the first cycle after ``rst_n`` rises.
 
-The interconnect port that the manager is attached to, and the memory behind
-it, must be reset together with the engine, as AXI requires of all agents on
-one bus. Otherwise a read in flight at the reset returns under an ID that the
-next job reuses. The output stream sink must be reset with the engine too.
+The interconnect port that the manager is attached to must be reset together
+with the engine, as AXI requires of all agents on one bus, and must forget the
+engine's reads in flight. Otherwise a read in flight at the reset returns
+under an ID that the next job reuses. A memory that serves other managers
+through other ports keeps running. The output stream sink must be reset with
+the engine too.
 
 The input stream is the exception. Its source, the integer engine, may be
 reset alone, so the input never requires ``s_axis_tvalid`` to stay high until
@@ -471,7 +473,11 @@ Resets and Failures of Either Block
 
 The two engines have their own resets, and each manager port is reset with
 its engine. The outcomes below assume the tag rule, and none of them hangs
-without software being able to recover by abort or reset.
+without software being able to recover by abort or reset. Note that the
+integer engine's beats wait at the input while no refinement job runs, so an
+integer job whose records or trailers are still to be sent stays busy until
+the next refinement job takes or drops them. Software therefore submits the
+next refinement job without waiting for the integer engine to become idle.
 
 =========================================  ================================================  =====================================
 Event                                      Refinement engine                                 Software
