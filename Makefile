@@ -15,12 +15,13 @@ FRAC_TOP_LIST  := dv/tests/frac_top.list
 SYS_TOP_LIST   := dv/tests/sys_top.list
 
 .PHONY: all check lint test test-unit test-top test-frac test-long test-verilator coverage coverage-full \
-  inputs model-test elab formal synth synth-frac pnr equiv netsim mutants mutants-proofs clean
+  coverage-frac inputs model-test elab formal synth synth-frac study pnr equiv netsim mutants mutants-proofs \
+  clean
 
 all: check
 
 # The command that continuous integration runs
-check: lint test test-verilator coverage elab formal mutants
+check: lint test test-verilator coverage coverage-frac elab formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each shipped file list
@@ -84,6 +85,13 @@ coverage: inputs
 coverage-full: inputs
 	python3 dv/coverage/run_coverage.py --build $(BUILD)/coverage --jobs $(JOBS) $(INT_UNIT_LIST) $(TOP_LIST)
 
+# Line and branch coverage of the refinement engine's own RTL from its unit
+# lists. The shared units are measured by make coverage.
+coverage-frac:
+	python3 dv/coverage/run_coverage.py --build $(BUILD)/coverage_frac --jobs $(JOBS) \
+	  --shipped $(FRAC_LIST) --files '^rtl/kme_frac_' --exclusions dv/coverage/frac_exclusions.txt \
+	  $(filter dv/tests/unit_frac_%,$(UNIT_LIST))
+
 model-test:
 	bash dv/model/model_test.sh $(BUILD)/model
 	bash dv/frac_model/model_test.sh $(BUILD)/frac_model
@@ -109,6 +117,10 @@ synth:
 
 synth-frac:
 	bash tools/synth.sh $(BUILD)/synth_frac $(FRAC_LIST) kme_frac_top
+
+# The integer engine's search quality study, in the C model
+study: inputs
+	bash dv/model/study/run_study.sh $(BUILD)/study build/inputs
 
 # -----------------------------------------------------------------------------
 # Netlist checks, outside continuous integration

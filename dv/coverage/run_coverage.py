@@ -25,6 +25,7 @@ SHIPPED_LIST = 'rtl/kme.f'
 # results. That bench is compiled unoptimized, which costs less than it saves.
 UNOPTIMIZED = {'tb_search'}
 SHIPPED = re.compile(r'^rtl/[^/]+\.v$')
+FILES = re.compile(r'^rtl/')
 KINDS = ('line', 'branch')
 lock = threading.Lock()
 
@@ -99,7 +100,8 @@ def read_points(path):
             if not match:
                 sys.exit(f'{path}:{number}: unparsed line')
             fields = dict(item.split('\x02', 1) for item in match.group(1).split('\x01') if item)
-            if fields.get('t') not in KINDS or not SHIPPED.match(fields.get('f', '')):
+            if fields.get('t') not in KINDS or not SHIPPED.match(fields.get('f', '')) \
+                    or not FILES.match(fields.get('f', '')):
                 continue
             key = (fields['f'], int(fields['l']), int(fields.get('n', 0)), fields['t'],
                    fields.get('o', ''))
@@ -145,7 +147,7 @@ def report(points, target):
     totals = {kind: [0, 0] for kind in KINDS}
     files = collections.defaultdict(lambda: {kind: [0, 0] for kind in KINDS})
     for line in open(SHIPPED_LIST):
-        if SHIPPED.match(line.strip()):
+        if SHIPPED.match(line.strip()) and FILES.match(line.strip()):
             files[line.strip()]
     for key, count in points.items():
         for table in (files[key[0]], totals):
@@ -178,6 +180,7 @@ def missed(points, path):
 # Main
 # -----------------------------------------------------------------------------
 def main():
+    global SHIPPED_LIST, FILES
     parser = argparse.ArgumentParser()
     parser.add_argument('lists', nargs='+')
     parser.add_argument('--build', default='build/coverage')
@@ -186,11 +189,17 @@ def main():
     parser.add_argument('--timeout', type=int, default=1800)
     parser.add_argument('--exclusions', default='dv/coverage/exclusions.txt')
     parser.add_argument('--target', type=float, default=90.0)
+    parser.add_argument('--shipped', default=SHIPPED_LIST,
+                        help='file list of the block whose RTL is measured')
+    parser.add_argument('--files', default='^rtl/',
+                        help='pattern of the measured files of that list')
     parser.add_argument('--cover-report', default='dv/coverage/cover_report.py',
                         help='bin report of the functional cover points, run when tb_top is built')
     parser.add_argument('--merge-only', action='store_true',
                         help='report on the coverage files of an earlier run')
     args = parser.parse_args()
+    SHIPPED_LIST = args.shipped
+    FILES = re.compile(args.files)
     for folder in ('logs', 'data', 'obj'):
         os.makedirs(os.path.join(args.build, folder), exist_ok=True)
 
