@@ -368,3 +368,104 @@ verification work on the built design.
        cycle.
      - make coverage, in which every line and branch point of the shipped
        RTL is hit or excluded with its reason.
+
+Fractional Refinement Engine
+============================
+
+The plan of the fractional refinement engine was reviewed against the
+requirements by a reviewer who had no part in it. The five findings are listed
+below with the fix now in the design and the tests that cover them. The rows
+after them come from building and verifying the block.
+
+.. list-table:: Review findings of the refinement engine
+   :header-rows: 1
+   :widths: 24 8 34 34
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Job boundaries found by TLAST cannot recover from a reset of either
+       block alone: after a refinement reset the discard through the next
+       TLAST swallows a whole later integer job, and an integer reset in
+       mid-job leaves no TLAST at all.
+     - High
+     - Beats are matched to jobs by tag. TREADY is low while no job runs, a
+       running job takes only beats with its input tag and drops and counts
+       the others, and software gives consecutive integer jobs different
+       tags.
+     - frac_tags, frac_reset and frac_codes_a and b (each followed by a job
+       that drops the leftover beats), sys_reset_int and sys_reset_frac (each
+       engine reset alone, then a new pair of jobs bit-exact), sys_tags, and
+       the frac_input_fifo proof (TREADY low outside a running job).
+   * - Flushed integer trailers make healthy refinement jobs fail: after an
+       integer abort with a job queued, the next refinement job takes the
+       queued job's flushed trailer as its first beat.
+     - Medium
+     - The tag rule drops that trailer unless a job with its tag runs, and a
+       flushed trailer with the running job's tag ends the job as flushed
+       without flushing the queue (job control's ``end_flush``).
+     - frac_trailers (the queued job still runs to done), sys_int_abort and
+       sys_int_abort_slow_mem, sys_int_error, and the flushed-end cases of
+       unit_job_ctrl.
+   * - A reset of the refinement engine alone cannot forget reads in flight on
+       a shared memory, so a late burst lands as the next job's data.
+     - Medium
+     - The interface document requires the engine's interconnect port to be
+       reset with it. The input tolerates a TVALID withdrawn by an upstream
+       reset, and the integer engine's interface states that its stream sink
+       need not share its reset.
+     - sys_reset_frac and sys_reset_int (reads in flight on both ports at the
+       reset, each port reset with its engine), frac_withdraw (a beat
+       withdrawn without a handshake).
+   * - Fourteen-bit intermediate predictions overflow: the bright line
+       [0,0,0,255,255,0,0,0] gives 20,400 at a half-sample position and the
+       dark line gives -4,080.
+     - Medium
+     - Intermediate predictions are 17-bit signed, and the interface document
+       states their ranges at 8 and 10 bits.
+     - unit_frac_interp (both lines at every position and phase, 8 and 10
+       bits), unit_frac_bi (bi rounding of the bright line, 319 clipped to
+       255), and the model self-test.
+   * - Costs need 24 bits: a 64x64 block at 10 bits with every fractional
+       candidate skipped reaches a SATD of 8,380,416, a uni cost of 8,511,486
+       and a bi cost of 8,642,556.
+     - Medium
+     - Cost adders, comparators and record fields are 24 bits.
+     - frac_peak (the design against values computed without the model),
+       unit_frac_lane and unit_frac_bi maximum cases, and the model
+       self-test.
+   * - The plan gave no way for job control to end a running job as flushed
+       while keeping the queue.
+     - Medium
+     - ``kme_job_ctrl`` gains ``end_flush``, below abort and error and above
+       completion in priority. The integer engine connects it to zero.
+     - unit_job_ctrl (flushed ends alone, with an abort, an error, completion
+       and an abort during the drain), frac_trailers.
+   * - The unclamped region origin of a tile can lie four columns left of
+       extended x 0 (a vector of -64 at block x 0 with RX 64), which an
+       unsigned origin wrapped.
+     - High
+     - The origin is carried with a sign bit before the clamp.
+     - The rate row of unit_frac_seq, frac_limits, and the frac_window proof.
+   * - After a stopped job left the input FIFO full, TREADY rose one cycle
+       late after the next frame start.
+     - Low
+     - The occupancy clears in the ``job_clear`` cycle.
+     - unit_frac_input (the FIFO filled to 128 records across a frame start).
+   * - The integer engine's results unit forces a zero count on every flushed
+       trailer, which would be wrong for a running refinement job ended by a
+       flushed input trailer.
+     - Low
+     - The refinement engine's results unit clears its count when each
+       trailer is accepted, so the running job's trailer carries its own
+       count and queued jobs' flushed trailers carry zero.
+     - frac_trailers and frac_results unit rows.
+   * - Software that waits for the integer engine to become idle after a
+       failure of either engine hangs, because the integer engine's remaining
+       beats wait at the refinement input while no refinement job runs.
+     - Medium
+     - The interface document tells software to submit the next refinement
+       job without waiting for the integer engine.
+     - sys_int_abort, sys_frac_abort and sys_reset_frac, which follow that
+       rule.

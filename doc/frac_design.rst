@@ -91,7 +91,10 @@ candidate: for each candidate in order, its T tiles in raster order.
    point, T slots. It starts when the decisions of round 2 are known.
 
 The center and half round of the next block can issue right after the final
-pass of the current block, while that pass drains. Every slot is issued even
+pass of the current block, while that pass drains. Its quarter round waits
+until the block before it has pushed all of its records, so the output order
+holds whatever the bi unit's latency, and ``bi_vcost`` never changes before
+the bi unit has used it. Every slot is issued even
 when a lane skips its candidate, so the two lanes stay in lockstep and the
 round ends are seen by both. A lane that skips gets ``ln_eval`` clear. With
 one reference, lane 1 gets ``ln_eval`` clear in every slot and its outputs are
@@ -144,11 +147,13 @@ Decisions
 Each lane accumulates the tile SATDs of a candidate from ``ln_first`` to
 ``ln_last``, adds the vector cost at the last tile and compares. The first
 evaluated candidate of a block (always the center) sets the best point, and a
-later one replaces it only on a strictly lower cost. At the slot with
-``ln_round_end`` each lane pulses ``dec_valid`` with its best candidate,
-offset, SATD, cost and vector cost, after the update of that slot. The two
-lanes report in the same cycle. The best point carries over from round 1 to
-round 2 and is reset by the first slot of the next block's center.
+later one replaces it only on a strictly lower cost. Only the last slots of
+rounds 1 and 2 carry ``ln_round_end``. At such a slot each lane pulses
+``dec_valid`` with its best candidate, offset, SATD, cost and vector cost,
+after the update of that slot. The two lanes report in the same cycle. The
+best point carries over from round 1 to round 2 and is reset by the first
+slot of the next block's center. The final pass is framed by ``ln_final`` and
+``ln_last`` and gives no decision.
 
 The decision latency, from the issue of a round's last slot to
 ``dec_valid``, is planned at 20 cycles or fewer. It is the sum of
@@ -203,3 +208,190 @@ ends the running job with status flushed, as an abort would stop it, without
 flushing the queue. The top level forms ``search_done`` from the sequencer's
 ``done`` and the input's ``in_done``, and offers an input failure on the
 error inputs with source ``KME_SRC_INPUT`` in cycles without a read error.
+
+Sequencer Structure
+===================
+
+The sequencer is built of three modules. ``kme_frac_seq`` takes CTUs from the
+walk, opens them by the integer engine's rule and takes their blocks into a
+staging register once the output room covers the block's records. The
+geometry of the staged block (skip margins, window bounds, tile counts, mask of
+the last tile row and the vector cost base) is formed by ``kme_frac_seq_geom``
+and loaded into ``kme_frac_seq_issue`` in the cycle that the previous block's
+last slot is generated, so blocks follow each other without a bubble. The CTU
+register frees as soon as the CTU's last block is taken, so the next CTU can
+open while that block still issues.
+
+The issue holds one slot register. Its reads leave in the cycle that every
+used port is ready, which gives one slot per cycle while a round issues
+(54,336 slots in 54,336 cycles in the unit test's rate row). The descriptor
+follows through a delay of ``KME_FRAC_RD_LAT`` stages, and the region select
+is formed in its first stage from the clamp's move and the candidate offset.
+The unclamped origin can lie four columns left of extended x 0 (a vector of
+-64 at block x 0), so it is carried with a sign bit.
+
+The skip rule reduces to four flags per block and reference. A candidate
+passes when each offset component is zero or the flag of its sign is set. The
+negative flag needs 4 columns of margin on the left and 3 on the right of the
+block at the integer vector, and the positive flag the reverse. Rows follow in
+the same way.
+
+Records are pushed from the round 2 decision, reference 1 one cycle after
+reference 0, and the bi record from the bi result. A tail register holds the
+last block after its final slot until its records are pushed. The record count
+of the results unit is cleared when each trailer is accepted, so the running
+job's trailer carries its own count and the flushed trailers of queued jobs
+carry 0.
+
+Interpolation
+=============
+
+``kme_frac_interp`` takes one 16x16 region per cycle and gives the 8x8
+intermediate prediction P and the uni samples U three cycles later
+(``KME_FRAC_INTERP_LAT``). Each filter holds two sets of coefficients, phase 1
+and phase 2. Phase 3 is phase 1 applied to the mirrored samples, so the region
+is flipped in that dimension at the input and the filtered tile is flipped
+back after the filter of that dimension. The integer phase is a third mode of
+the same filter, in which every tap but tap 3 is forced to zero. The sum is
+then 64 times the centre sample, and the shift by shift1 after the horizontal
+filter gives the sample shifted left by shift3, because 6 - shift3 = shift1.
+Every case therefore goes through one horizontal pass to A and one vertical
+pass to P.
+
+Each filter forms 15 shift-add rows and a constant row. A negative row is the
+inverted value, and its +1 is collected in the constant row. A tree of 4:2
+compressors reduces the 16 rows to a carry-save pair, and one adder adds the
+pair. U is taken from the same pair with 2^(5+shift3) added in one more 3:2
+layer, because ((x >> 6) + 2^(s-1)) >> s equals (x + 2^(5+s)) >> (6+s), so P
+and U need one adder each and the two adders work in parallel.
+
+The stages are listed below.
+
+=====  ====================================================  ===========
+Stage  Contents                                              Register
+=====  ====================================================  ===========
+1      Region flip, row and column alignment                 2,250 bits
+2      120 horizontal filters, shift1, column flip-back      1,920 bits
+3      64 vertical filters, P, rounding, clamp, row flip     1,728 bits
+=====  ====================================================  ===========
+
+Window rows and columns 3 to 10 take any shift from 0 to 15 through a
+logarithmic shifter with zero fill, which the integer phase needs. The other
+rows and columns serve fractional phases only, so a 2-way select on bit 0 of
+the shift is enough. A select outside its range gives some sample of the
+region or zero, and never an unknown value. Full adders of the filter trees
+are about two fifths of the unit's area, the alignment and flip selects about
+a quarter, and registers a tenth.
+
+SATD
+====
+
+``kme_frac_satd`` gives (S + 2) >> 2 of one tile four cycles after its input
+(``KME_FRAC_SATD_LAT``). The transform is two passes of an 8-point fast
+Walsh-Hadamard butterfly in natural order (``kme_frac_hadamard8``), which
+matches H[k][l] = (-1)^popcount(k & l). Magnitudes of at most 65,472 are
+summed by a 4:2 compressor tree in 19 bits, and the rounding +2 enters as a
+3:2 layer ahead of the final 19-bit add.
+
+=====  ========================================================  ==========
+Stage  Contents                                                  Register
+=====  ========================================================  ==========
+1      Masked differences, row butterflies (12 to 14 bits)       896 bits
+2      Column butterflies (15 to 17 bits)                        1,088 bits
+3      Absolute values, 64 rows to 16                            304 bits
+4      16 rows to 2, rounding, final add                         17 bits
+=====  ========================================================  ==========
+
+Record Input Structure
+======================
+
+The input decodes each beat in the cycle it is taken. A beat whose TAG differs
+from ``IN_TAG`` is counted in ``dropped`` and discarded. A beat with the job's
+tag is checked against the next expected record, held as registers of the
+expected block position and reference, the CTU column and row and a done
+flag. The walk steps by the block size inside the CTU row, then to the next
+block row of the CTU, then to the next CTU, then to the next CTU row, and a
+block is expected only when its top-left sample lies inside the picture. Every
+step is a 13-bit addition and comparison on registered values.
+
+``s_axis_tready`` is a register, gated only by ``job_stop`` and the reset. It
+is set in the cycle after ``job_clear`` and cleared in the cycle after a
+failing beat or a trailer with the job's tag. It is also cleared when the
+occupancy, which counts every record taken and not yet handed to the
+sequencer, reaches ``KME_FRAC_IN_DEPTH``. It never depends on the TVALID or
+TDATA of its own cycle, so a withdrawn beat has no effect. The beat index of
+a failure equals the number of records taken, because every earlier beat with
+the job's tag passed.
+
+A passing record is packed into a 50-bit entry (block position in 8-sample
+units, vectors, predictors and flags) and is written to a 128x64
+``kme_ram_sp`` in the cycle after it is taken. Writes have priority over
+reads, so a burst is taken at one beat per cycle. The memory is read only in
+cycles without a write, into a two-entry prefetch stage of flops, and a record
+that finds the memory empty goes straight to that stage. The block register
+loads one record per cycle from the prefetch stage, reference 0 into the low
+halves and reference 1 into the high halves, and raises ``blk_valid`` once
+every reference of the block is present. In an input burst longer than the
+prefetch stage and the block register, the next blocks wait for an idle input
+cycle, at worst about 128 cycles once when the FIFO fills and stops the input.
+``job_clear`` empties the write stage, the memory pointers, the prefetch
+stage, the block register and the occupancy.
+
+Lanes
+=====
+
+Each lane takes its slot descriptor together with the 16x16 region of its
+window and the 16x16 current tile. The 8x8 current tile of ``ln_quad`` is
+selected in front of the input register, so the lane registers 640 current
+bits instead of 2,560. The interpolator runs for every slot that is evaluated
+or final. The current tile and the row mask are delayed by
+``KME_FRAC_INTERP_LAT`` registers to meet its output, and the uni prediction
+then goes to the lane's own ``kme_frac_satd``. Slots that are neither
+evaluated nor final still travel through the control pipeline, because a
+round end must reach the decision even when the skip rule removed its
+candidate.
+
+The vector cost is formed while the tile is interpolated. The stage after the
+input register adds d to the vector base, takes the magnitude and clips it to
+63 for x and y, and the next stage reads both table entries and adds them.
+The cost accumulator is loaded with this vector cost at the first tile of a
+candidate, so the cost of a candidate is complete with its last tile SATD and
+the compare with the best point shares the accumulation cycle, which holds one
+24-bit add and one 24-bit compare. The sequencer holds d and the vector base
+steady over the tiles of a candidate, and the lane's checker asserts it.
+
+The lane's stages are listed below. Cycle 0 is the cycle in which a slot is at
+the lane's ports, IL is ``KME_FRAC_INTERP_LAT`` (3) and SL is
+``KME_FRAC_SATD_LAT`` (4).
+
+================  ==========================================  ==========================
+Cycle             Work                                        Registered
+================  ==========================================  ==========================
+0                 Quadrant select                             Slot, region, current tile
+1                 base + d, magnitude, clip to 63             Table indices
+2                 Table reads and add                         Vector cost
+1 to IL           Interpolation                               Current tile, row mask
+IL+1 to IL+SL     SATD                                        Control, vector cost
+IL+SL+1           Accumulation, cost and compare              Best point, dec_valid
+================  ==========================================  ==========================
+
+``dec_valid`` follows a round-end slot at the lane by IL + SL + 2 = 9 cycles,
+so the decision latency from the issue of a slot is 3 + 9 = 12 cycles, inside
+the planned 20. ``fin_*`` follow a final slot by IL + 1 cycles. The first slot
+of candidate 0 outside the final pass opens a block and clears the best point.
+Final-pass slots bypass the lane's SATD and never change the best point. When
+no candidate of a block is evaluated, as in lane 1 with one reference, the
+decision fields are undefined and the sequencer ignores them.
+
+Bi-prediction
+=============
+
+The bi unit takes the final-pass outputs of both lanes in one cycle. For each
+sample it adds P0, P1 and 2^(14-BD) as a 19-bit signed sum, shifts it
+arithmetically by 15 - BD and clips it to the range of BD bits. The bi samples
+are registered with the current tile and row mask of lane 0, and the unit's
+own ``kme_frac_satd`` measures the tile. The accumulation stage adds each tile
+SATD to the block sum and, at the last tile, the bi vector cost sampled with
+that tile. The result follows the last tile by ``KME_FRAC_SATD_LAT`` + 2
+cycles. No state outlives a block, so frame start needs no action in this
+unit.

@@ -1,0 +1,173 @@
+================================================
+Kiang-ME Fractional Refinement Engine: Test Plan
+================================================
+
+.. sectnum::
+
+Approach
+========
+
+The refinement engine is verified against one transaction-level C reference
+model (``dv/frac_model``), written from the interface document alone by
+verifiers who did not read the RTL. The model takes the pictures, the job
+parameters and the input beats that the design took, and returns every output
+beat. Its self-test checks each arithmetic step against a second computation
+written inside the test: the filter taps written out as sums, the Hadamard
+transform as the matrix product H d H, its own walk, search and skip rule.
+
+The hardest units have benches of their own with an independent C computation
+over DPI. The top-level bench compares every output beat with the model and
+recomputes each record with the model's direct functions, so a record is
+checked by two computations. The system bench connects the integer engine's
+stream to the refinement engine and compares the refined records with the two
+models in series. Every bench runs with its bound checkers, and every row is a
+fixed seed in a test list. ``make test`` runs all of them, and ``make
+test-frac`` runs this block's rows alone.
+
+Unit Tests
+==========
+
+The unit benches are listed below. Each list holds several seeds.
+
+====================  ===============================  ================================================
+List                  Bench                            Checks
+====================  ===============================  ================================================
+unit_frac_regs        dv/unit/frac_regs                Every register, reset values, strobes, W1C and
+                                                       an event in one cycle, read and write in one
+                                                       cycle, every submit rule on both sides of its
+                                                       limit, queue full, error capture for a read and
+                                                       for INPUT with its code, the register header
+unit_frac_input       dv/unit/frac_input               Random record streams for random sizes, blocks
+                                                       and references against an independent walk, TVALID
+                                                       gaps and block backpressure up to 128 records,
+                                                       every check code with its beat index, the lowest
+                                                       code, every trailer status, other tags before,
+                                                       inside and after a job, TVALID withdrawn,
+                                                       job_stop and job_clear in mid-stream
+unit_frac_seq         dv/unit/frac_seq                 Slot sequence against an independent computation
+                                                       (candidates, skips, clamped origins, selects,
+                                                       bases, row masks, tile counts, FEDGE, record
+                                                       order, releases), stub windows and lanes with
+                                                       random readiness and latency, vectors at the
+                                                       window limits, job_stop in mid-block, the slot
+                                                       rate with every port ready
+unit_frac_results     dv/unit/frac_results             Record and bi beats, backpressure, trailers of
+                                                       every status with counts, a trailer offered while
+                                                       records are queued
+unit_frac_interp      dv/unit/frac_interp              Every phase pair and legal select at 8 and 10 bits,
+                                                       flat regions, the bright and dark lines at every
+                                                       position and phase, back-to-back tiles
+unit_frac_satd        dv/unit/frac_satd                Random tiles, every row mask, the maximum tile
+                                                       (S = 523,776, value 130,944)
+unit_frac_lane        dv/unit/frac_lane                Whole blocks of 1, 4, 16 and 64 tiles through all
+                                                       rounds, bubbles at any candidate and at a round
+                                                       end, a flat tile where every cost ties, the
+                                                       maximum cost 8,511,486
+unit_frac_bi          dv/unit/frac_bi                  Intermediates over their full ranges, the bright
+                                                       and dark lines, the bi maximum cost 8,642,556
+====================  ===============================  ================================================
+
+Top-Level Tests
+===============
+
+The top-level bench (``dv/frac_tb``) reuses the integer engine's memory model
+(random latency, out-of-order interleaved read IDs, SLVERR, guard regions) and
+register driver, and adds an input source with TVALID gaps and withdrawn beats
+and an output sink with random backpressure. Its scenarios are listed below
+(``dv/tests/frac_top.list``).
+
+==================  ==========================================================
+Scenario            Checks
+==================  ==========================================================
+exact               Integer-model records on 352x288 and 1280x720 frames, every
+                    block size, one and two references, 8 and 10 bits, and a
+                    1928-wide picture (frac_wide)
+random              Random sizes (heights that are not a multiple of 8), block
+                    sizes, depths, windows, read limits and cost tables, random
+                    vectors and predicted vectors anywhere in the window, with
+                    fast and slow memories and heavy backpressure
+limits              Vectors and predicted vectors at plus and minus RX and RY
+flat                Every cost ties, so every vector is 4v with SATD 0
+white               Every sample 1023 with 64x64 blocks
+peak                The 64x64 block at 10 bits whose fractional candidates are
+                    all skipped, SATD 8,380,416, costs 8,511,486 and 8,642,556
+codes               Each input check code 1 to 11 with ERR_INFO, ERR_ADDR, the
+                    error trailer and the flushed trailers of two queued jobs
+tags                Beats of other tags before, inside and after a job, DROPPED
+trailers            Integer trailers with status error, aborted and flushed
+slverr              An AXI error in mid-stripe on each source
+abort               Abort in mid-job with two jobs queued, records a prefix
+reset               Reset in mid-traffic, accesses in the first cycle after it
+withdraw            A beat withdrawn without a handshake has no effect
+queue, submit       Queue full and every submit rule
+random_init         The engine started from a random two-state image
+perf, quality       The targets of the Measured Figures section
+==================  ==========================================================
+
+Every record is compared with the model field by field, and independently
+its SATD is recomputed at the reported vector, its cost from the SATD and the
+vector cost, its vector lies within 3 quarter samples of 4v and is not skipped
+by the window rule, the whole candidate order (center, half round, quarter
+round around the half-round best) is recomputed so that the reported point
+must be the first strict minimum, and FEDGE must equal "some candidate was
+skipped". There is exactly one uni record per block and reference and one bi
+record per block with two references, in input order, and the trailer count
+equals the records sent. After an abort or error the records are checked as a
+prefix of the model's.
+
+System Tests
+============
+
+The system bench (``dv/sys_tb``, ``dv/tests/sys_top.list``) connects
+``kme_top``'s result stream to ``kme_frac_top``'s input. Each engine has its
+own reset, register port, interrupt and memory port over one picture memory.
+The scenarios are bit-exact pairs of jobs at 352x288 and 1280x720, 8 and 10
+bits, 8x8, 16x16 and 64x64 blocks, and the cases of the interface document's
+section on resets and failures of either block: each engine reset alone with
+reads in flight and then a new pair of jobs (sys_reset_int, sys_reset_frac),
+the integer engine aborted with a job queued (sys_int_abort,
+sys_int_abort_slow_mem), an integer read error (sys_int_error), beats of
+another tag (sys_tags) and the refinement engine aborted while the integer
+engine sends (sys_frac_abort).
+
+Formal Proofs
+=============
+
+``make formal`` runs three proofs of this block beside the integer engine's,
+each by k-induction at full size with SymbiYosys, each with a planted fault
+that its proof must find. The same properties run as concurrent assertions in
+the unit benches.
+
+================  =================  ===================================================
+Proof             Unit               Property
+================  =================  ===================================================
+frac_records      kme_frac_results   Records leave in push order, none lost or
+                                     duplicated, under any backpressure, the trailer
+                                     only after every record (induction length 2)
+frac_window       kme_frac_seq       Every window read lies in its CTU's words and rows
+                                     and uses only its words, only after the CTU is
+                                     open, and releases follow the CTU's last read
+                                     (induction length 3)
+frac_input_fifo   kme_frac_input     Records that pass their checks reach the block
+                                     register in order, none lost or duplicated, at
+                                     most 128 held, TREADY low outside a running job
+                                     (induction length 3)
+================  =================  ===================================================
+
+The window proof reaches no release within its cover depth, because the first
+CTU needs at least 1,088 slots, so the release path is covered by the proof
+and the simulation checks only.
+
+Mutants
+=======
+
+Rows 97 to 126 of the mutant table are this block's, drawn once with shuf
+across its units, 15 in control logic and 15 in the datapath. They join
+``make mutants`` with the units' own tests.
+
+Coverage
+========
+
+``make coverage-frac`` builds the unit benches of this block in Verilator and
+measures line and branch coverage of its own RTL files (``rtl/kme_frac_*.v``).
+The shared units keep their figures from ``make coverage``.
