@@ -73,6 +73,8 @@ def run_group(command, folder, timeout):
 
 def prove_equivalent(folder, module, timeout, whole=False):
     includes, sources = file_list('rtl/kme.f')
+    _, frac_sources = file_list('rtl/kme_frac.f')
+    sources += [path for path in frac_sources if path not in sources]
     _, macros = file_list('rtl/kme_macros.f')
     include_args = ' '.join(f'-I {os.path.abspath(path)}' for path in includes)
     sections = []
@@ -102,7 +104,10 @@ def prove_from_reset(row, folder, timeout):
     command = [sys.executable, 'dv/mutants/reset_equivalence.py', '--gold', os.getcwd(),
                '--gate', os.path.abspath(folder), '--module', fields[1],
                '--register', target.group(1), '--work', os.path.join(folder, 'reset_proof'),
-               '--timeout', str(timeout), '--qualify'] + fields[2:]
+               '--timeout', str(timeout)]
+    if 'share-ram' in fields[2:]:
+        command.append('--share-ram')
+    command += ['--qualify'] + [field for field in fields[2:] if field != 'share-ram']
     result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     open(os.path.join(folder, 'reset_proof.log'), 'w').write(result.stdout)
     if result.returncode == 2:

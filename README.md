@@ -6,8 +6,14 @@ window of each reference picture into on-chip SRAM, and runs a predictive
 diamond search for every block. One 16x16 SAD array evaluates one candidate per
 cycle, shared by four search contexts in round-robin order. Results leave as
 128-bit records on an AXI4-Stream port. The RTL is Verilog-2005 for one
-333 MHz clock on ASAP7. This is release 1.0 (register `VERSION` reads
-0x00000100).
+333 MHz clock on ASAP7. This is release 1.1 of the integer engine (register
+`VERSION` reads 0x00000101), whose records carry the predicted vector of each
+search.
+
+Its first companion block, the fractional refinement engine (`kme_frac_top`),
+takes those records and refines each vector to quarter-sample precision with
+HEVC's luma interpolation, and measures the bi-prediction of the two refined
+vectors. It is described in its own section below.
 
 ## Block diagram
 
@@ -72,6 +78,63 @@ The specification is in doc/interface.rst, the unit design in doc/design.rst,
 the design review in doc/design_review.rst and the test plan in
 doc/test_plan.rst. The register header for software is sw/kme_regs.h.
 
+## Fractional refinement engine
+
+The refinement engine reuses the integer engine's fetch engine (with its field
+path removed by a parameter), reference windows, current CTU buffer and job
+control. A sequencer walks the blocks of each CTU in record order and issues
+one (candidate, 8x8 tile) slot per cycle to two refinement lanes in lockstep,
+one per reference. Each lane reads a 16x16 region of its window, interpolates
+the 8x8 prediction at any of the 16 phases, measures its Hadamard SATD against
+the current tile, accumulates it over the block's tiles, adds the vector cost
+and keeps the best point. Release 1.0 of the block (`VERSION` 0x00000100).
+
+```
+  AXI4-Lite              AXI4-Stream in (integer records)
+      |                               |
++-----v---------+   jobs    +---------v--------+
+| kme_frac_regs |---------->| kme_frac_input   |
+| kme_job_ctrl  |<----------| tag rule, checks,|
+| queue, walk,  |  errors,  | 128-record FIFO  |
+| abort, irq    |  flushed  +---------+--------+
++--+---------+--+                     | blocks
+   | CTUs    | trailers     +---------v----------+  reads   +--------------+
+   +---------|------------->| kme_frac_seq       |--------->| kme_window x2|
+             |              | rounds, skip rule, |          | kme_cur_buf  |
+             |              | one slot a cycle   |          +--+--------^--+
+             |              +--+--------------^--+             | tiles  | stripes,
+             |                 | slots        | decisions      |        | CTUs
+             |              +--v--------------+--+             |     +--+----------+
+             |              | kme_frac_lane x2   |<------------+     | kme_fetch   |<--> AXI4
+             |              | interpolation,     |                   | read only   |   manager
+             |              | SATD, cost, best   |                   +-------------+
+             |              +--+-----------------+
+             |                 | final pass
+             |              +--v-----------------+
+             |              | kme_frac_bi        |  records pass through the sequencer
+             |              +--------------------+
+             |              +--------------------+
+             +------------->| kme_frac_results   |---> AXI4-Stream out
+                            +--------------------+
+```
+
+- Integer records in on an AXI4-Stream port, matched to jobs by tag, checked
+  against the expected walk (eleven check codes), with trailers of every
+  status, a 128-record FIFO on a RAM macro and a count of dropped beats.
+- Quarter-sample refinement of every block and reference: the integer
+  center, the eight half-sample points and the eight quarter-sample points
+  around the best of them, skipped outside the CTU's integer window with a
+  flag, with HEVC's 8-tap filters at 8 and 10 bits and 17-bit intermediate
+  predictions.
+- 8x8 Hadamard SATD plus a quarter-sample vector cost table, 24-bit costs,
+  and the bi-prediction SATD and cost of the two refined vectors.
+- Blocks of 8x8 to 64x64, one or two references, partial edge CTUs, abort,
+  read errors, input failures and a flushed end, one trailer per job.
+
+The specification is in doc/frac_interface.rst, the unit design in
+doc/frac_design.rst and the test plan in doc/frac_test_plan.rst. The register
+header is sw/kme_frac_regs.h.
+
 ## Building and testing
 
 The test command, which continuous integration runs:
@@ -80,16 +143,20 @@ The test command, which continuous integration runs:
 make check
 ```
 
-It runs `make lint` (Verilator -Wall and slang on the shipped file list),
-`make test` (the reference model's self-test, the unit testbenches and the
-top-level tests in the simulator), `make test-verilator` (the top-level
-testbench built by Verilator, with one scenario), `make coverage` (line and
-branch coverage of the shipped RTL and the functional cover points, with the
-top-level list and every unit list but the search one built and run in
-Verilator), `make elab` (the elaboration check of synthesis, which refuses
-latches, loops, and undriven or multiply driven nets), `make formal` (the
-SymbiYosys proofs of dv/formal with their planted faults) and `make mutants`
-(the simulated rows of the mutant table of dv/mutants).
+It runs `make lint` (Verilator -Wall and slang on each shipped file list),
+`make test` (both reference models' self-tests, the unit testbenches, the
+top-level tests of both engines and the system tests in the simulator), `make
+test-verilator` (the integer engine's top-level testbench built by Verilator,
+with one scenario), `make coverage` (line and branch coverage of the integer
+engine's shipped RTL and the functional cover points, with its top-level list
+and every unit list but the search one built and run in Verilator), `make
+coverage-frac` (line and branch coverage of the refinement engine's own RTL
+from its unit lists, built and run in Verilator), `make elab` (the
+elaboration check of synthesis on both tops, which refuses latches, loops, and
+undriven or multiply driven nets), `make formal` (the SymbiYosys proofs of
+dv/formal with their planted faults) and `make mutants` (the simulated rows of
+the mutant table of dv/mutants). `make test-frac` runs the refinement engine's
+unit, top-level and system rows alone.
 
 These targets run outside continuous integration, because each takes too long
 for every landing:
@@ -100,6 +167,8 @@ for every landing:
 | `make coverage-full` | `make coverage` with the search unit list as well |
 | `make mutants-proofs` | The mutant rows proved equivalent by eqy or by a proof from reset |
 | `make synth` | Synthesis of the whole design at the slow corner, with the ten worst paths |
+| `make synth-frac` | The same for kme_frac_top |
+| `make study` | The search quality study of the integer engine on the quality sequences (dv/model/study) |
 | `make pnr` | Synthesis, then placement and routing of the whole kme_top in the OpenROAD flow, and a summary of its reports |
 | `make equiv` | The equivalence check of the synthesized netlist against the RTL, by units, and of a routed netlist (`ROUTED=`) against the synthesized one |
 | `make netsim` | Two top-level scenarios on a gate-level netlist (`NETLIST=`, the synthesized one by default) from unknown values, with X checks |
@@ -112,7 +181,11 @@ The layout settings and constraints are in syn/. ffmpeg makes the test inputs
 ## Measured results
 
 The figures below were measured in this tree. Each names the make target that
-produced it. The throughput conditions are those of the requirements: 3840x256,
+produced it. The layout, equivalence, netlist and synthesis figures of the
+integer engine (make pnr, make equiv, make netsim, make synth) were measured on
+release 1.0 and have not been run again since the release 1.1 change to its
+record path, job control and fetch engine. The throughput conditions are those
+of the requirements: 3840x256,
 two references, RX 64, RY 32, CAP 16, spatial and co-located predictors on,
 read latency uniform from 100 to 300 cycles and the stream always ready,
 averaged over CTU rows 1 and 2. The targets hold at 8 and at 10 bits.
@@ -147,8 +220,31 @@ averaged over CTU rows 1 and 2. The targets hold at 8 and at 10 bits.
 | Cells, registers, area of the synthesized netlist | | 538,958 cells, 88,796 registers, 199,420 um2 | make synth |
 | Equivalence with the RTL: 11 units, the flat synthesized netlist, the routed netlist | proved | all proved, 7 minutes with the routed netlist | make equiv (ROUTED=) |
 | Gate-level runs from unknown values: one 352x288 job, an abort and a new job | pass | 2 of 2 pass on the synthesized and on the routed netlist, 41,255 and 15,265 cycles | make netsim (NETLIST=) |
-| Tests | | 187 unit and 137 top-level tests pass, three top-level tests are listed known issues, model self-test 66 checks | make test |
-| Wall time of the continuous integration run, 8 cores, clean clone | 30 minutes | 17 min 44 s (make coverage 535 s, make formal about 2 min, make mutants about 1 min) | .ci/run |
+| Tests of the integer engine | | 190 unit and 137 top-level tests pass, three top-level tests are listed known issues, model self-test 67 checks | make test |
+| Wall time of the continuous integration run, 8 cores, clean clone | 30 minutes | WALLTIME | .ci/run |
+
+The refinement engine's figures are listed below. Its throughput rows use the
+integer engine's conditions above, with the integer model's records fed at
+full rate and the output always ready. Its quality rows compare the mean
+refined cost of every uni record with the mean best cost of an exhaustive
+search of the 49 quarter-sample points within 3/4 of the same integer vector,
+with the same skip rule, over two frame pairs of each 352x288 sequence with
+16x16 blocks, two references, RX 64 and RY 32.
+
+| Figure | Target | Measured | Make target (test) |
+|---|---|---|---|
+| Cycles per CTU, 16x16, two references, 8 bits, 10 bits | 2,720 | 2,139, 2,271 | make test (frac_perf_b16_8, frac_perf_b16_10) |
+| Cycles per CTU, 8x8, two references, 8 bits | 10,880 | 2,986 | make test (frac_perf_b8_8) |
+| AXI read traffic against one fetch per sample per CTU row, 3840x256 | 1.15 | 1.013 at 8 bits, 1.007 at 10 bits | make test (frac_perf_*) |
+| Mean refined cost against the exhaustive search, testsrc2 pan, mandelbrot pan, zoom | 1.02 | 1.0016, 1.0033, 1.0028 | make test (frac_quality_*) |
+| Decision latency, issue of a round's last slot to the decision | 20 cycles | 12 cycles | make test (lane checker, unit_frac_lane) |
+| Slot rate while a round issues, every port ready | 1 a cycle | 1.000 (54,336 slots in 54,336 cycles) | make test (frac_seq_rate) |
+| Line and branch coverage of the refinement engine's own RTL | 90 % | 100.0 % (188 of 188 lines, 396 of 396 branches), no exclusion | make coverage-frac |
+| Formal proofs: record order, window reads and releases, input FIFO | proved | all three proved by k-induction at full size, each planted fault found | make formal (frac_records, frac_window, frac_input_fifo) |
+| Mutant rows 97 to 126, drawn across the refinement engine's units | at most 2 waived, no survivor | MUTANTS | make mutants, make mutants-proofs |
+| Setup slack of the synthesized netlist, layout estimate and before buffering | | +37 ps, +156 ps | make synth-frac |
+| Cells, registers, area of the synthesized netlist | | 543,378 cells, 62,226 registers, 195,808 um2 | make synth-frac |
+| Tests | | 39 unit, 34 top-level and 14 system tests pass, model self-test 137 checks | make test |
 
 ## Known issues
 
@@ -167,6 +263,17 @@ The known issues are listed below, each with its reason.
   not fit and the diamond search stops in local minima. Three rules for the
   predicted vector, and the predicted vector as an extra predictor, were
   tried in the model, and none improved the figure, so the rule is unchanged.
+  A model study (make study, figures in dv/model/study/study_figures.txt)
+  then measured the bound and two extensions. An oracle that adds each
+  block's exhaustive vector to the predictor round reaches 1.000 on all three
+  sequences, so the whole excess comes from the search stopping in local
+  minima. 81 % of the pan's excess lies in the source's animation and 19 % in
+  its noise tiles, 13 % of it in chance matches in noise. The co-located
+  vectors of the right and lower units as extra predictors give 1.130, a
+  second diamond start from the farthest good predictor gives 1.090, and both
+  together 1.0715 within the budget of 15 more candidates a search (1.029 and
+  1.009 on the other two sequences). No extension reaches 1.05, so the design
+  is unchanged.
   The testsrc2 crop moves (4, 2) and (4, 4) in alternate frames, because the
   crop rounds the row offset to even on a 4:2:0 source. The mandelbrot pan and
   zoom meet the target.
@@ -224,3 +331,34 @@ The known issues are listed below, each with its reason.
   interfaces and the results unit's idle, read by its checker). Verilator waives the same
   cases in rtl/lint/waivers.vlt.
 - The register port takes at most one write and one read every two cycles.
+- The integer engine's layout, equivalence check and netlist runs were not
+  run again after the release 1.1 change, which carries the predicted vector
+  through the search and results units, gives job control its flushed end and
+  lets a parameter remove the fetch engine's field path. Their figures above
+  are those of release 1.0.
+- The refinement engine has been synthesized (make synth-frac) but not laid
+  out, and its netlist has not been checked for equivalence or simulated. Its
+  tightest paths (+37 ps by the layout estimate) run from the interpolator's
+  phase decode registers (fanout about 190) through the vertical filters.
+- The refinement engine's 8x8 throughput is measured at 8 bits only.
+- The refinement engine has no functional cover points yet. Its line and
+  branch coverage comes from its unit benches, because the top-level bench
+  takes over 20 minutes to compile in Verilator.
+- The frac_window proof reaches no guard release within its cover depth,
+  because the first CTU needs at least 1,088 slots, so the release path is
+  shown by the proof and the simulation checks only.
+- slang reports seven warnings on kme_frac_top: the sequencer's unused
+  ``ctu_row_first`` and ``dec_cand`` ports and five nets read only by the
+  top's bound checker. Verilator waives them in rtl/lint/waivers.vlt.
+- Weaknesses seen by reasoning, none reachable under the design's contracts:
+  the results unit's ``trl_sent`` is not gated by reset, the input's TREADY
+  is not gated by ``job_clear`` (job control never starts a job with a beat
+  on offer to a stopped input), and lane 1's decision fields are undefined in
+  a one-reference job, where the sequencer ignores them. In an input burst
+  longer than the input's prefetch stage the next blocks wait for an idle
+  input cycle, at most about 128 cycles once when the FIFO fills.
+- The system bench gives each engine its own memory object, holding a copy
+  of the same pictures, rather than one memory with two ports, because the
+  memory model keeps each port's reads in flight and reset in the object.
+- kme_fetch.v (675 lines) and kme_search.v (865 lines) are past the house
+  split guide of about 600 lines.
