@@ -234,7 +234,7 @@ with the same skip rule, over two frame pairs of each 352x288 sequence with
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
 | Cycles per CTU, 16x16, two references, 8 bits, 10 bits | 2,720 | 2,139, 2,271 | make test (frac_perf_b16_8, frac_perf_b16_10) |
-| Cycles per CTU, 8x8, two references, 8 bits | 10,880 | 2,986 | make test (frac_perf_b8_8) |
+| Cycles per CTU, 8x8, two references, 8 bits, 10 bits | 10,880 | 2,986, 3,106 | make test (frac_perf_b8_8, frac_perf_b8_10) |
 | AXI read traffic against one fetch per sample per CTU row, 3840x256 | 1.15 | 1.013 at 8 bits, 1.007 at 10 bits | make test (frac_perf_*) |
 | Mean refined cost against the exhaustive search, testsrc2 pan, mandelbrot pan, zoom | 1.02 | 1.0016, 1.0033, 1.0028 | make test (frac_quality_*) |
 | Decision latency, issue of a round's last slot to the decision | 20 cycles | 12 cycles | make test (lane checker, unit_frac_lane) |
@@ -244,7 +244,7 @@ with the same skip rule, over two frame pairs of each 352x288 sequence with
 | Mutant rows 97 to 126, drawn across the refinement engine's units | at most 2 waived, no survivor | MUTANTS | make mutants, make mutants-proofs |
 | Setup slack of the synthesized netlist, layout estimate and before buffering | | +37 ps, +156 ps | make synth-frac |
 | Cells, registers, area of the synthesized netlist | | 543,378 cells, 62,226 registers, 195,808 um2 | make synth-frac |
-| Tests | | 39 unit, 34 top-level and 14 system tests pass, model self-test 137 checks | make test |
+| Tests | | 39 unit, 35 top-level and 14 system tests pass, model self-test 137 checks | make test |
 
 ## Known issues
 
@@ -340,7 +340,6 @@ The known issues are listed below, each with its reason.
   out, and its netlist has not been checked for equivalence or simulated. Its
   tightest paths (+37 ps by the layout estimate) run from the interpolator's
   phase decode registers (fanout about 190) through the vertical filters.
-- The refinement engine's 8x8 throughput is measured at 8 bits only.
 - The refinement engine has no functional cover points yet. Its line and
   branch coverage comes from its unit benches, because the top-level bench
   takes over 20 minutes to compile in Verilator.
