@@ -395,3 +395,35 @@ SATD to the block sum and, at the last tile, the bi vector cost sampled with
 that tile. The result follows the last tile by ``KME_FRAC_SATD_LAT`` + 2
 cycles. No state outlives a block, so frame start needs no action in this
 unit.
+
+Synthesis
+=========
+
+``make synth-frac`` synthesizes ``kme_frac_top`` at the slow corner of ASAP7
+with the SRAM macros, against the 3.0 ns clock and the port delays of
+``syn/kme.sdc``. The netlist has 543,378 cells, 62,226 registers and an area
+of 195,808 um2, and it meets the clock by 37 ps by the layout estimate and by
+156 ps before buffering. The two interpolators take most of the cells. The
+ten worst paths of the estimate are listed below.
+
+=====  ======  ======  ===================================================  ===================================================
+Slack  Cells   Fanout  Start                                                End
+=====  ======  ======  ===================================================  ===================================================
+37     37      192     g_lane[0].u_lane.u_interp.copy_y_s2_reg              g_lane[0].u_lane.u_interp.int_reg[763]
+45     40      185     g_lane[1].u_lane.u_interp.copy_y_s2_reg              g_lane[1].u_lane.u_interp.int_reg[371]
+52     40      185     g_lane[1].u_lane.u_interp.copy_y_s2_reg              g_lane[1].u_lane.u_interp.int_reg[779]
+57     41      185     g_lane[1].u_lane.u_interp.copy_y_s2_reg              g_lane[1].u_lane.u_interp.int_reg[372]
+620    13      38      u_fetch.u_rd.beat_id_reg[3]                          m_axi_rready
+1295   2       1       u_regs.irq_reg                                       irq
+1500   3       16      u_regs.w_held_reg                                    s_axil_wready
+1659   15      26      s_axil_araddr[3]                                     u_regs.r_data_reg[7]
+1670   12      16      s_axil_araddr[9]                                     u_regs.r_data_reg[3]
+1681   15      26      s_axil_araddr[3]                                     u_regs.r_data_reg[15]
+=====  ======  ======  ===================================================  ===================================================
+
+Slack is in picoseconds. No path misses the clock, so none was pipelined
+further. The four tight paths run from the vertical filter's phase decode
+register, whose fanout of about 190 the layout would buffer, through the
+carry-save tree of the vertical filter into the intermediate prediction.
+Replicating that register per column group is the first step if the layout
+misses there.
