@@ -15,10 +15,6 @@ free and independent in the two copies, which can only make the proof
 harder. An output whose name starts with a prefix given by
 --qualify (desc_last for desc) is compared only while PREFIX_valid is high,
 because a payload is read only with its valid.
-
-With --share-ram the macros are turned into ports instead. Both copies then
-read the same free data, and every macro write and enable of the two copies
-is compared, so their memories hold the same words whenever the proof holds.
 """
 import argparse
 import json
@@ -37,7 +33,7 @@ read_verilog -I {include} {sources}
 hierarchy -top {module}
 proc
 flatten
-{ram_step} t:fakeram7_*
+delete t:fakeram7_*
 opt_clean
 rename {module} {name}
 tee -q -o {name}_cone.txt select -list w:{register} w:*.{register} %u %co* o:* %i
@@ -84,8 +80,7 @@ def prepare(root, name, args):
     sources += [path for path in frac_sources if path not in sources]
     _, macros = file_list('rtl/kme_macros.f', root)
     script = PREPARE.format(macros=' '.join(macros), include=includes[0], sources=' '.join(sources),
-                            module=args.module, name=name, register=args.register,
-                            ram_step='expose -evert' if args.share_ram else 'delete')
+                            module=args.module, name=name, register=args.register)
     path = os.path.join(args.work, f'{name}.ys')
     open(path, 'w').write(script)
     result = subprocess.run(['yosys', '-q', '-l', f'{name}.log', f'{name}.ys'], cwd=args.work,
@@ -122,28 +117,15 @@ def write_check(ports, compared, qualify, path):
         bits = ports[port][1]
         return f'[{bits - 1}:0] ' if bits > 1 else ''
 
-    def plain(port):
-        return re.sub(r'\W', '_', port)
-
-    def escaped(port):
-        return port if re.fullmatch(r'[A-Za-z_]\w*', port) else '\\' + port + ' '
-
-    # Macro pins that --share-ram turned into ports, grouped by macro
-    macros = {}
-    for port in outputs:
-        match = re.match(r'(.*\.u_macro)\.(ce_in|we_in|addr_in|wd_in)$', port)
-        if match:
-            macros.setdefault(match.group(1), {})[match.group(2)] = plain(port)
-
     lines = ['module reset_check (']
-    lines.append(',\n'.join(f'    input wire {width(port)}{plain(port)}' for port in inputs))
+    lines.append(',\n'.join(f'    input wire {width(port)}{port}' for port in inputs))
     lines.append(');')
     for port in outputs:
-        lines.append(f'  wire {width(port)}gold_{plain(port)};')
-        lines.append(f'  wire {width(port)}gate_{plain(port)};')
+        lines.append(f'  wire {width(port)}gold_{port};')
+        lines.append(f'  wire {width(port)}gate_{port};')
     for side in ('gold', 'gate'):
-        connections = [f'      .{escaped(port)}({plain(port)})' for port in inputs]
-        connections += [f'      .{escaped(port)}({side}_{plain(port)})' for port in outputs]
+        connections = [f'      .{port}({port})' for port in inputs]
+        connections += [f'      .{port}({side}_{port})' for port in outputs]
         lines.append(f'  {side} u_{side} (\n' + ',\n'.join(connections) + '\n  );')
     lines.append("  reg started = 1'b0;")
     lines.append("  always @(posedge clk) started <= 1'b1;")
@@ -159,12 +141,6 @@ def write_check(ports, compared, qualify, path):
                 guard = f'gold_{prefix}_valid'
         check = f'assert (gold_{port} == gate_{port});'
         lines.append(f'      if ({guard}) {check}' if guard else f'      {check}')
-    for pins in macros.values():
-        lines.append(f'      assert (gold_{pins["ce_in"]} == gate_{pins["ce_in"]});')
-        lines.append(f'      if (gold_{pins["ce_in"]}) assert (gold_{pins["we_in"]} == gate_{pins["we_in"]});')
-        lines.append(f'      if (gold_{pins["ce_in"]}) assert (gold_{pins["addr_in"]} == gate_{pins["addr_in"]});')
-        lines.append(f'      if (gold_{pins["ce_in"]} && gold_{pins["we_in"]}) '
-                     f'assert (gold_{pins["wd_in"]} == gate_{pins["wd_in"]});')
     lines.append('    end')
     lines.append('  end')
     lines.append('endmodule')
@@ -178,8 +154,6 @@ def main():
     parser.add_argument('--module', required=True)
     parser.add_argument('--register', required=True, help='register on the mutated line')
     parser.add_argument('--qualify', nargs='*', default=[], help='output prefixes read with _valid')
-    parser.add_argument('--share-ram', action='store_true',
-                        help='turn the macros into ports read alike by both copies')
     parser.add_argument('--work', required=True)
     parser.add_argument('--timeout', type=int, default=900)
     args = parser.parse_args()
@@ -187,8 +161,7 @@ def main():
 
     prepare(os.path.abspath(args.gold), 'gold', args)
     prepare(os.path.abspath(args.gate), 'gate', args)
-    compared = {port for port in cone_outputs(os.path.join(args.work, 'gate_cone.txt'))
-                if '.u_macro.' not in port}
+    compared = cone_outputs(os.path.join(args.work, 'gate_cone.txt'))
     if not compared:
         sys.exit(f'no output lies in the fan-out of {args.register}')
     ports = ports_of(os.path.join(args.work, 'gate.json'), 'gate')

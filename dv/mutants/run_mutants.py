@@ -104,10 +104,7 @@ def prove_from_reset(row, folder, timeout):
     command = [sys.executable, 'dv/mutants/reset_equivalence.py', '--gold', os.getcwd(),
                '--gate', os.path.abspath(folder), '--module', fields[1],
                '--register', target.group(1), '--work', os.path.join(folder, 'reset_proof'),
-               '--timeout', str(timeout)]
-    if 'share-ram' in fields[2:]:
-        command.append('--share-ram')
-    command += ['--qualify'] + [field for field in fields[2:] if field != 'share-ram']
+               '--timeout', str(timeout), '--qualify'] + fields[2:]
     result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     open(os.path.join(folder, 'reset_proof.log'), 'w').write(result.stdout)
     if result.returncode == 2:

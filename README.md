@@ -211,7 +211,7 @@ averaged over CTU rows 1 and 2. The targets hold at 8 and at 10 bits.
 | Branch coverage of the shipped RTL, two exclusions | 90 % | 100.0 % (882 of 882 points) | make coverage |
 | Functional cover points of the top-level list | every bin hit or waived | 102 bins, 99 hit, 3 waived with reasons | make coverage |
 | Formal proofs: ring hazard rule, no search context lost or duplicated, search completion bound | proved | all three proved by k-induction at full size, each planted fault found | make formal |
-| Mutant table, 96 rows | at most 2 waived, no survivor | 74 killed, 7 proved equivalent, 2 waived, 12 retired, 1 survivor (row 78, see known issues) | make mutants, make mutants-proofs |
+| Mutant table of the integer engine, rows 1 to 96 | at most 2 waived, no survivor | 74 killed, 7 proved equivalent, 2 waived, 12 retired, 1 survivor (row 78, see known issues) | make mutants, make mutants-proofs |
 | Setup slack at 333 MHz, slow corner, routed | 0 ps or more | +294 ps, TNS 0 | make pnr |
 | Hold slack at the fast corner, routed | 0 ps or more | -0.6 ps on one endpoint (missed, see known issues) | make pnr |
 | Router DRC violations, unrouted nets | 0 | 0, 0 | make pnr |
@@ -241,7 +241,7 @@ with the same skip rule, over two frame pairs of each 352x288 sequence with
 | Slot rate while a round issues, every port ready | 1 a cycle | 1.000 (54,336 slots in 54,336 cycles) | make test (frac_seq_rate) |
 | Line and branch coverage of the refinement engine's own RTL | 90 % | 100.0 % (188 of 188 lines, 396 of 396 branches), no exclusion | make coverage-frac |
 | Formal proofs: record order, window reads and releases, input FIFO | proved | all three proved by k-induction at full size, each planted fault found | make formal (frac_records, frac_window, frac_input_fifo) |
-| Mutant rows 97 to 126, drawn across the refinement engine's units | at most 2 waived, no survivor | MUTANTS | make mutants, make mutants-proofs |
+| Mutant rows 97 to 126, drawn across the refinement engine's units | at most 2 waived, no survivor | 28 killed, 2 survivors (rows 103 and 122, see known issues) | make mutants |
 | Setup slack of the synthesized netlist, layout estimate and before buffering | | +37 ps, +156 ps | make synth-frac |
 | Cells, registers, area of the synthesized netlist | | 543,378 cells, 62,226 registers, 195,808 um2 | make synth-frac |
 | Tests | | 39 unit, 35 top-level and 14 system tests pass, model self-test 137 checks | make test |
@@ -316,6 +316,12 @@ The known issues are listed below, each with its reason.
   because row 91 alone takes about 12 minutes. kme_ram_sp has no live row and
   kme_search_vcost one, because the fixed operator list has no further line in
   either file.
+- Mutant rows 103 and 122 (reset values of the record input's walk-done flag
+  and CTU row, both loaded at frame start before the input opens) survive,
+  and make mutants reports them as listed known issues. A proof from reset
+  cannot hold while the input FIFO's macro gives free read data to each copy,
+  and a proof with the macro read alike by both copies did not finish in 25
+  minutes.
 - The three "outside the window" bins of the spatial predictors are waived,
   because a spatial predictor is a neighbor's final vector of the same job,
   which its own search kept inside the same window.
