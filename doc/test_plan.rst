@@ -918,7 +918,7 @@ control state (``rtl/kme_job_ctrl.v`` line 365) as hit, because only
 ====================  ====  ===================================================
 File                  Line  Reason
 ====================  ====  ===================================================
-kme_fetch_cur.v       338   Default arm of the state case. All eight encodings
+kme_fetch_cur.v       353   Default arm of the state case. All eight encodings
                             of the three-bit state are named states.
 kme_fetch_band.v      435   Default arm of the state case. Encodings 14 and 15
                             are never assigned and the state is reset.

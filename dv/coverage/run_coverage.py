@@ -219,7 +219,8 @@ def main():
     order = sorted(benches, key=lambda bench: -len(benches[bench]))
 
     def build_and_queue(bench):
-        folder = os.path.join(args.build, 'obj', bench[1])
+        # Benches that share a top but not a file list build apart
+        folder = os.path.join(args.build, 'obj', bench[1] + '_' + re.sub(r'\W', '_', bench[0]))
         threads = args.jobs if bench[1] == 'tb_top' else 1
         optimize = '-O0' if bench[1] in UNOPTIMIZED else args.optimize
         if not build(bench, folder, threads, optimize):
