@@ -100,7 +100,7 @@ Offset  Name             Access  Reset        Contents
 0x018   ERR_ADDR_LO      RO      0            Failing address, bits 31:0
 0x01C   ERR_ADDR_HI      RO      0            Failing address, bits 39:32 in 7:0
 0x020   ERR_INFO         RO      0            Bits 2:0 source, 5:4 response,
-                                              11:8 input check code, 31:16 job tag
+                                              11:8 input check code, 31:16 TAG
 0x024   LAST_JOB         RO      0            Bits 15:0 tag, 17:16 status,
                                               bit 31 valid, of the last ended job
 0x028   DROPPED          RO      0            Input beats dropped for their tag by
