@@ -207,8 +207,8 @@ averaged over CTU rows 1 and 2. The targets hold at 8 and at 10 bits.
 | Loop from issue to best-cost update | 12 cycles | 11 cycles | make test (search checker) |
 | SAD array use, four contexts, 16x16 and 8x8 | | 63 %, 67 % | make test (search_util, search_b8_util) |
 | Search completion bound, 8x8 and 16x16, read ports always ready | | 46 + 98 x CAP cycles from dispatch to report, proved | make formal (search_bound) |
-| Line coverage of the shipped RTL, two exclusions | 90 % | 100.0 % (387 of 387 points) | make coverage |
-| Branch coverage of the shipped RTL, two exclusions | 90 % | 100.0 % (882 of 882 points) | make coverage |
+| Line coverage of the shipped RTL, two exclusions | 90 % | 100.0 % (388 of 388 points) | make coverage |
+| Branch coverage of the shipped RTL, two exclusions | 90 % | 99.9 % (883 of 884 points, see known issues) | make coverage |
 | Functional cover points of the top-level list | every bin hit or waived | 102 bins, 99 hit, 3 waived with reasons | make coverage |
 | Formal proofs: ring hazard rule, no search context lost or duplicated, search completion bound | proved | all three proved by k-induction at full size, each planted fault found | make formal |
 | Mutant table of the integer engine, rows 1 to 96 | at most 2 waived, no survivor | 74 killed, 7 proved equivalent, 2 waived, 12 retired, 1 survivor (row 78, see known issues) | make mutants, make mutants-proofs |
@@ -221,7 +221,7 @@ averaged over CTU rows 1 and 2. The targets hold at 8 and at 10 bits.
 | Equivalence with the RTL: 11 units, the flat synthesized netlist, the routed netlist | proved | all proved, 7 minutes with the routed netlist | make equiv (ROUTED=) |
 | Gate-level runs from unknown values: one 352x288 job, an abort and a new job | pass | 2 of 2 pass on the synthesized and on the routed netlist, 41,255 and 15,265 cycles | make netsim (NETLIST=) |
 | Tests of the integer engine | | 190 unit and 137 top-level tests pass, three top-level tests are listed known issues, model self-test 67 checks | make test |
-| Wall time of the continuous integration run, 8 cores, clean clone | 30 minutes | WALLTIME | .ci/run |
+| Wall time of the continuous integration run, 8 cores, clean clone | 30 minutes | 32 min 38 s (make coverage 705 s, make coverage-frac 271 s) | .ci/run |
 
 The refinement engine's figures are listed below. Its throughput rows use the
 integer engine's conditions above, with the integer model's records fed at
@@ -316,6 +316,14 @@ The known issues are listed below, each with its reason.
   because row 91 alone takes about 12 minutes. kme_ram_sp has no live row and
   kme_search_vcost one, because the fixed operator list has no further line in
   either file.
+- The run of make coverage after the release 1.1 change misses one branch
+  point of the shipped RTL, the halt arm of the field writer's address state
+  (kme_fetch_field.v line 184). The unit row fetch_stop_field_sum stops the
+  fetch engine in the sum state one cycle earlier, and no row now stops it in
+  the address state. Line and branch coverage stay above the 90 % target.
+- The continuous integration run takes 32 min 38 s on eight cores, above the
+  half-hour aim, because the refinement engine adds its tests, its coverage
+  run (271 s), three proofs and thirty mutant rows.
 - Mutant rows 103 and 122 (reset values of the record input's walk-done flag
   and CTU row, both loaded at frame start before the input opens) survive,
   and make mutants reports them as listed known issues. A proof from reset
