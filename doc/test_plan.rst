@@ -868,7 +868,10 @@ every variable of the model that has no initial value
 (``+verilator+rand+reset+2``), not the design alone.
 
 The figures measured by ``make coverage`` are listed below. Every figure is
-taken after the exclusions.
+taken after the exclusions. The halt arm of the field writer's address state
+(``rtl/kme_fetch_field.v`` line 184) is the one point that no row reaches
+since release 1.1: the row fetch_stop_field_sum stops the fetch engine in the
+sum state, one cycle before it.
 
 ==========================  ==========  ========  ==========  ========
 File                             Lines    Line %    Branches  Branch %
@@ -879,9 +882,9 @@ kme_fetch.v                        6/6     100.0       16/16     100.0
 kme_fetch_ar.v                   13/13     100.0       34/34     100.0
 kme_fetch_band.v                 20/20     100.0       58/58     100.0
 kme_fetch_cur.v                  14/14     100.0       44/44     100.0
-kme_fetch_field.v                14/14     100.0       24/24     100.0
+kme_fetch_field.v                14/14     100.0       23/24      95.8
 kme_fetch_rd.v                   12/12     100.0       40/40     100.0
-kme_job_ctrl.v                   15/15     100.0       54/54     100.0
+kme_job_ctrl.v                   16/16     100.0       56/56     100.0
 kme_pred.v                       13/13     100.0       54/54     100.0
 kme_pred_retire.v                17/17     100.0       34/34     100.0
 kme_ram_sp.v                       1/1     100.0         4/4     100.0
@@ -903,7 +906,7 @@ kme_top.v                          0/0         -         0/0         -
 kme_window.v                       7/7     100.0       28/28     100.0
 kme_window_align.v                 0/0         -       22/22     100.0
 kme_window_guard.v                 8/8     100.0       20/20     100.0
-Total                          387/387     100.0     882/882     100.0
+Total                          388/388     100.0     883/884      99.9
 ==========================  ==========  ========  ==========  ========
 
 Points that no run reaches are either reached by a new row or listed in
