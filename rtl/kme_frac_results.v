@@ -198,7 +198,7 @@ module kme_frac_results (
   assign m_axis_tvalid = beat_valid_reg && rst_n;
   assign m_axis_tdata  = beat_data_reg;
   assign m_axis_tlast  = beat_last_reg;
-  assign trl_sent      = beat_taken && beat_last_reg;
+  assign trl_sent      = rst_n && beat_taken && beat_last_reg;
   assign rec_free      = rec_free_reg;
   assign idle          = fifo_empty && !beat_valid_reg && !trl_valid;
 

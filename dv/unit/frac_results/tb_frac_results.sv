@@ -144,6 +144,11 @@ module tb_frac_results;
   // Stream side: every beat taken is checked in order, and a held beat stays
   always @(posedge clk) begin
     cycle <= cycle + 1;
+
+    // A trailer is sent only when the stream takes it, in reset as well
+    if (trl_sent !== (m_axis_tvalid && m_axis_tready && m_axis_tlast))
+      fail($sformatf("trl_sent %b with tvalid %b tready %b tlast %b in reset %0d", trl_sent,
+                     m_axis_tvalid, m_axis_tready, m_axis_tlast, !rst_n));
     if (rst_n) begin
       if (stall_prev && (!m_axis_tvalid || m_axis_tdata != data_prev || m_axis_tlast != last_prev))
         fail("beat changed while stalled");
@@ -231,6 +236,46 @@ module tb_frac_results;
     while (!trl_sent) @(posedge clk);
   endtask
 
+  // Reset falls in the cycle that the stream first takes a waiting trailer.
+  // The trailer is then lost with the job, and a new job runs after it.
+  task automatic reset_trailer();
+    int count;
+    ready_pct = 0;
+    @(posedge clk);
+    job_clear <= 1'b1;
+    @(posedge clk);
+    job_clear <= 1'b0;
+    repeat (2) @(posedge clk);
+    trl_valid  <= 1'b1;
+    trl_status <= 2'd0;
+    trl_tag    <= 16'h5A5A;
+    do @(posedge clk); while (!(trl_valid && trl_ready));
+    trl_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+    if (!m_axis_tvalid || !m_axis_tlast) fail("no trailer waits on the stream");
+    @(negedge clk);
+    rst_n         = 1'b0;
+    m_axis_tready = 1'b1;
+    stall_prev    = 1'b0;
+    repeat (3) @(posedge clk);
+    if (trl_sent !== 1'b0) fail("trl_sent in reset");
+    rst_n <= 1'b1;
+    held = 0;
+    ready_pct = 100;
+    @(posedge clk);
+    job_clear <= 1'b1;
+    @(posedge clk);
+    job_clear <= 1'b0;
+    sent   = 0;
+    pushed = 0;
+    count  = 5;
+    push_records(count);
+    trailer(0, 16'h1234, count, 1'b0);
+    if (sent != count) fail("records sent differ from records pushed after reset");
+    repeat (2) @(posedge clk);
+    if (!idle) fail("not idle after the trailer that follows reset");
+  endtask
+
   int seed;
   int jobs;
 
@@ -265,6 +310,7 @@ module tb_frac_results;
       if (!idle) fail("not idle after the trailers");
       if (held != 0) fail("rec_free count differs from records sent");
     end
+    if ($test$plusargs("reset_trailer")) reset_trailer();
     $display(
         "records %0d, trailers done %0d error %0d aborted %0d flushed %0d, trailers offered early %0d cycles, full FIFO %0d cycles",
         records_checked, trailers_checked[0], trailers_checked[1], trailers_checked[2],
