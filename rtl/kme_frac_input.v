@@ -586,7 +586,9 @@ module kme_frac_input (
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign s_axis_tready = rst_n & tready_reg & ~job_stop;
+  // A beat offered in the job_clear cycle is left on the stream, because the
+  // clear would drop it. The new job takes it in the next cycle.
+  assign s_axis_tready = rst_n & tready_reg & ~job_stop & ~job_clear;
 
   assign blk_valid     = blk_valid_reg;
   assign blk_x         = {blk_x_reg, 3'd0};

@@ -96,10 +96,10 @@ module kme_frac_input_sva (
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
 
-  // Ready comes from a flop and the stop level alone, never from this
-  // cycle's TVALID or TDATA.
+  // Ready comes from a flop and the stop and clear levels alone, never from
+  // this cycle's TVALID or TDATA.
   a_tready_registered :
-  assert property (@(posedge clk) s_axis_tready == (rst_n && tready_reg && !job_stop));
+  assert property (@(posedge clk) s_axis_tready == (rst_n && tready_reg && !job_stop && !job_clear));
 
   a_tready_in_job :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)

@@ -409,12 +409,13 @@ module tb_frac_input;
     end else begin
 
       // Outputs against the model state before this edge
-      if (s_axis_tready !== (m_open && !job_stop && m_fifo.size() < DEPTH)) begin
+      if (s_axis_tready !== (m_open && !job_stop && !job_clear && m_fifo.size() < DEPTH)) begin
         fail($sformatf(
-             "tready %b, expected open %0d stop %0d held %0d",
+             "tready %b, expected open %0d stop %0d clear %0d held %0d",
              s_axis_tready,
              m_open,
              job_stop,
+             job_clear,
              m_fifo.size()
              ));
       end
@@ -1146,6 +1147,112 @@ module tb_frac_input;
     run_done_job(j, 10);
   endtask
 
+  // Offers the new job's first record, optionally from the first cycle after
+  // reset, for lead cycles and then in the job_clear cycle. The record must
+  // stay on the stream until the new job has started, and the job must then
+  // take it and complete.
+  task automatic clear_offering(input job_t j, input bit from_reset, input int lead);
+    beat_t b;
+    beat_t beats[$];
+    bit    taken;
+    int    waited;
+    job = j;
+    build_walk(job, walk);
+    b = make_record(job, walk[0]);
+    if (from_reset) rst_n = 1'b1;
+    s_axis_tvalid = 1'b1;
+    s_axis_tdata  = b.data;
+    s_axis_tlast  = b.last;
+    for (int i = 0; i < lead; i++) begin
+      @(posedge clk);
+      if (s_axis_tready) fail("beat taken before its job started");
+      #1;
+    end
+
+    prm_width   = 13'(bits_of(j.width));
+    prm_height  = 12'(bits_of(j.height));
+    prm_block   = 2'(bits_of(j.block));
+    prm_two_ref = j.two_ref;
+    prm_range_x = 7'(bits_of(j.range_x));
+    prm_range_y = 6'(bits_of(j.range_y));
+    prm_in_tag  = j.tag;
+    job_clear   = 1'b1;
+    job_stop    = 1'b0;
+    @(posedge clk);
+    if (s_axis_tready) fail("beat taken in the job_clear cycle");
+    #1;
+    job_clear = 1'b0;
+
+    taken  = 0;
+    waited = 0;
+    while (!taken && waited < 100) begin
+      @(posedge clk);
+      taken = s_axis_tready;
+      waited++;
+      #1;
+    end
+    s_axis_tvalid = 1'b0;
+    if (!taken) fail("the new job did not take the record offered at its start");
+
+    add_records(beats, 1, walk.size(), 0);
+    beats.push_back(make_trailer(ST_DONE, walk.size(), job.tag));
+    send_all(beats, 20000);
+    idle_cycles(2);
+    if (!in_done) fail("in_done low after the done trailer");
+    wait_drained(20000);
+  endtask
+
+  // Beats offered in exactly the job_clear cycle and the first cycle after
+  // reset, with the input open, closed and in reset before
+  task automatic check_edges();
+    job_t  j;
+    beat_t beats[$];
+    j.width       = 128;
+    j.height      = 72;
+    j.block       = 0;
+    j.range_x     = 16;
+    j.range_y     = 16;
+    ready_percent = 100;
+    gap_percent   = 0;
+    for (int pass = 0; pass < 8; pass++) begin
+      j.two_ref = pass[0];
+      j.tag     = 16'(bits_of(64 + pass));
+      start_job(j);
+      beats.delete();
+      add_records(beats, 0, 9, 0);
+      if (pass[2:1] == 2'd1) begin
+        add_records(beats, 9, walk.size(), 0);
+        beats.push_back(make_trailer(ST_DONE, walk.size(), job.tag));
+      end
+      send_all(beats, 1000);
+      j.tag = j.tag ^ 16'h0100;
+      case (pass[2:1])
+        2'd0: begin
+          $display("edge: clear with the input open, %0d references", j.two_ref + 1);
+          clear_offering(j, 0, 0);
+        end
+        2'd1: begin
+          $display("edge: clear with the input closed, %0d references", j.two_ref + 1);
+          clear_offering(j, 0, 0);
+        end
+        2'd2: begin
+          $display("edge: first cycle after reset, %0d references", j.two_ref + 1);
+          rst_n = 1'b0;
+          idle_cycles(2);
+          clear_offering(j, 1, 3);
+        end
+        default: begin
+          $display("edge: clear in the first cycle after reset, %0d references", j.two_ref + 1);
+          rst_n = 1'b0;
+          idle_cycles(2);
+          clear_offering(j, 1, 0);
+        end
+      endcase
+    end
+    ready_percent = 70;
+    gap_percent   = 30;
+  endtask
+
   // Largest picture with 64x64 blocks, and the widest with 8x8 blocks
   task automatic check_limits();
     job_t j;
@@ -1184,6 +1291,12 @@ module tb_frac_input;
     idle_cycles(3);
     rst_n = 1'b1;
     step();
+    if ($test$plusargs("edges")) begin
+      check_edges();
+      idle_cycles(5);
+      $display("%0d beats, %0d blocks, %0d done", take_count, block_count, done_count);
+      finish_test();
+    end
     $display("burst");
     check_burst();
     $display("fill and withdrawn beats");
