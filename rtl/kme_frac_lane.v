@@ -405,8 +405,17 @@ module kme_frac_lane (
     end
   end
 
+  // The best point is reset so that lane 1, which takes no point in a job
+  // with one reference, never shows an unknown decision.
   always @(posedge clk) begin
-    if (take) begin
+    if (!rst_n) begin
+      best_cand_reg  <= {CAND_W{1'b0}};
+      best_dx_reg    <= {OFS_W{1'b0}};
+      best_dy_reg    <= {OFS_W{1'b0}};
+      best_satd_reg  <= {SATD_W{1'b0}};
+      best_cost_reg  <= {COST_W{1'b0}};
+      best_vcost_reg <= {VCOST_W{1'b0}};
+    end else if (take) begin
       best_cand_reg  <= cand_tail;
       best_dx_reg    <= dx_tail;
       best_dy_reg    <= dy_tail;

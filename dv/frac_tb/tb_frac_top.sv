@@ -94,6 +94,15 @@ module tb_frac_top;
                      mem.arvalid, mem.rready, src.tready, sink.tvalid, irq));
     if (rst_q && $isunknown({irq, src.tready}))
       fail($sformatf("irq %b or s_axis_tready %b unknown", irq, src.tready));
+
+    // Both lanes' decisions are known once reset has been seen, lane 1 in a
+    // job with one reference as well
+    if (rst_q && rst_n &&
+        $isunknown({dut.dec_valid, dut.dec_cand, dut.dec_dx, dut.dec_dy, dut.dec_satd,
+                    dut.dec_cost, dut.dec_vcost}))
+      fail($sformatf("lane decision unknown: valid %b cand %h dx %h dy %h satd %h cost %h vcost %h",
+                     dut.dec_valid, dut.dec_cand, dut.dec_dx, dut.dec_dy, dut.dec_satd,
+                     dut.dec_cost, dut.dec_vcost));
     rst_q = rst_n;
   end
 
