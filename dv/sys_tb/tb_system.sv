@@ -70,6 +70,7 @@ module tb_system;
     link.attach(tests.int_sb, tests.frac_sb);
     sink.attach(tests.frac_sb);
     tests.run();
+    check_input_wait();
     $display("TEST PASSED");
     $finish;
   end
@@ -180,6 +181,29 @@ module tb_system;
       .m_axis_tlast  (link.tlast),
       .irq           (int_irq)
   );
+
+  // ---------------------------------------------------------------------------
+  // Input wait of the refinement engine
+  // ---------------------------------------------------------------------------
+  // The sequencer waits on the input while it would take a block, none is
+  // offered and records lie in the FIFO memory. The count reads the design's
+  // own state, so it is a figure and not an expected value.
+  longint input_wait     = 0;
+  longint input_wait_max = -1;
+
+  always @(posedge clk) begin
+    if (frac_rst_n && dut_frac.u_seq.blk_ready && !dut_frac.u_input.blk_valid &&
+        dut_frac.u_input.ram_count_reg != 0)
+      input_wait++;
+  end
+
+  task automatic check_input_wait();
+    void'($value$plusargs("input_wait_max=%d", input_wait_max));
+    $display("FIGURE input_wait %0d cycles", input_wait);
+    if (input_wait_max >= 0 && input_wait > input_wait_max)
+      fail($sformatf("the sequencer waited on the input for %0d cycles, the limit is %0d",
+                     input_wait, input_wait_max));
+  endtask
 
   kme_frac_top dut_frac (
       .clk           (clk),
