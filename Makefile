@@ -27,17 +27,17 @@ check: lint test test-verilator coverage coverage-frac elab formal mutants
 # Lint: Verilator -Wall and slang on each shipped file list
 # -----------------------------------------------------------------------------
 # The refinement engine leaves the fetch engine's field ports open, because
-# FIELD = 0 removes the logic behind them, so slang's empty-connection
-# warnings are off for that list. Verilator waives the same ports in
-# rtl/lint/waivers.vlt.
+# FIELD = 0 removes the logic behind them. Its slang run passes only when each
+# warning is waived by name in rtl/lint/slang_frac_waivers.txt, and Verilator
+# waives the same ports in rtl/lint/waivers.vlt.
 lint:
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_top \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(RTL_LIST)
 	slang --top kme_top -Weverything -f rtl/kme_macros.f -f $(RTL_LIST)
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_frac_top \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(FRAC_LIST)
-	slang --top kme_frac_top -Weverything -Wno-empty-input-connection -Wno-empty-output-connection \
-	  -f rtl/kme_macros.f -f $(FRAC_LIST)
+	python3 rtl/lint/slang_check.py rtl/lint/slang_frac_waivers.txt -- \
+	  slang --top kme_frac_top -Weverything -f rtl/kme_macros.f -f $(FRAC_LIST)
 
 # -----------------------------------------------------------------------------
 # Tests

@@ -9,7 +9,42 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/kme_top.v" -match "*'results_idle'*"
 
 // FIELD = 0 removes the fetch engine's field path in the refinement engine,
 // so its field ports are left open there and their inputs are unused.
-lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'prm_frd_base'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'prm_fwr_base'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'prm_field_pitch'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'prm_coloc'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'prm_field_wr'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'m_axi_awid'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'m_axi_awaddr'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'m_axi_awlen'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'m_axi_awsize'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'m_axi_awburst'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'m_axi_awlock'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'m_axi_awcache'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'m_axi_awprot'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'m_axi_awqos'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'m_axi_awvalid'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'m_axi_awready'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'m_axi_wdata'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'m_axi_wstrb'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'m_axi_wlast'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'m_axi_wvalid'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'m_axi_wready'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'m_axi_bid'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'m_axi_bresp'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'m_axi_bvalid'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'m_axi_bready'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'cl_wr_valid'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'cl_wr_slot'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'cl_wr_urow'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'cl_wr_data'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'fw_valid'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'fw_ready'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'fw_col'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'fw_row'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'fw_urow'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'fw_strb'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_frac_top.v" -match "*'fw_data'"
 lint_off -rule UNUSEDSIGNAL -file "rtl/kme_fetch.v" -match "*'prm_fwr_base'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/kme_fetch.v" -match "*'prm_field_wr'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/kme_fetch.v" -match "*'m_axi_awready'*"
