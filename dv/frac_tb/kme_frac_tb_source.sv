@@ -26,9 +26,15 @@ interface kme_frac_tb_source (
   longint             cycle     = 0;
   longint             taken     = 0;
   longint             low_run   = 0;
+  int                 burst_beats = 0;
+  int                 burst_gap   = 0;
+  int                 burst_count = 0;
+  int                 pause       = 0;
 
   initial begin
     void'($value$plusargs("gap_pct=%d", gap_pct));
+    void'($value$plusargs("burst_beats=%d", burst_beats));
+    void'($value$plusargs("burst_gap=%d", burst_gap));
     tvalid = 0;
     tdata  = 0;
     tlast  = 0;
@@ -41,11 +47,13 @@ interface kme_frac_tb_source (
   // A beat on offer stays until it is taken, as an AXI source holds it. A
   // gap is drawn only between beats. Poison replaces the beat on offer while
   // it is set and is then withdrawn without a handshake, as a reset of the
-  // integer engine would.
+  // integer engine would. With burst_beats set, the source pauses for
+  // burst_gap cycles after each run of that many beats.
   always @(posedge clk) begin
     bit offered;
 
     cycle++;
+    if (pause > 0) pause--;
     offered = tvalid === 1;
     if (offered && tready === 1) begin
       if (poison_on)
@@ -54,6 +62,10 @@ interface kme_frac_tb_source (
       sb.on_input(tdata, tlast);
       void'(queue.pop_front());
       offered = 0;
+      if (burst_beats > 0 && ++burst_count == burst_beats) begin
+        burst_count = 0;
+        pause       = burst_gap;
+      end
     end
     low_run = tready === 1 ? 0 : low_run + 1;
 
@@ -62,7 +74,7 @@ interface kme_frac_tb_source (
       {tlast, tdata} <= poison;
     end else if (offered && !hold && queue.size() != 0 && {tlast, tdata} === queue[0]) begin
       tvalid <= 1;
-    end else if (hold || queue.size() == 0 || $urandom_range(99) < gap_pct) begin
+    end else if (hold || pause > 0 || queue.size() == 0 || $urandom_range(99) < gap_pct) begin
       tvalid <= 0;
     end else begin
       tvalid <= 1;
