@@ -481,6 +481,11 @@ package kme_sys_tests_pkg;
       int_submit(next.source);
       wait_frac_records(first, 4);
       while (frac_memory.in_flight == 0 || int_memory.in_flight == 0) tick();
+
+      // The reset then falls while an integer beat is on offer, which stays
+      // on offer in the first cycle after the reset and the next job_clear
+      if ($test$plusargs("reset_on_offer"))
+        while (link.tvalid !== 1 || frac_memory.in_flight == 0 || int_memory.in_flight == 0) tick();
       reset_engine(1, $urandom_range(40, 1), "refinement reset");
       sent_at_reset = first.source.received;
 

@@ -197,9 +197,30 @@ module tb_system;
       input_wait++;
   end
 
+  // Beats on offer at the refinement input in a job_clear cycle and in the
+  // first cycle after its reset, and any of them taken in that cycle
+  longint offered_at_clear = 0;
+  longint offered_at_reset = 0;
+  longint taken_at_edge    = 0;
+  bit     frac_rst_seen    = 0;
+
+  always @(posedge clk) begin
+    bit edge_cycle;
+    edge_cycle = frac_rst_n && (dut_frac.job_clear || !frac_rst_seen);
+    if (frac_rst_n && dut_frac.job_clear && link.tvalid === 1) offered_at_clear++;
+    if (frac_rst_n && !frac_rst_seen && link.tvalid === 1) offered_at_reset++;
+    if (edge_cycle && link.tvalid === 1 && link.tready === 1) taken_at_edge++;
+    frac_rst_seen = frac_rst_n;
+  end
+
   task automatic check_input_wait();
     void'($value$plusargs("input_wait_max=%d", input_wait_max));
     $display("FIGURE input_wait %0d cycles", input_wait);
+    $display("NOTE beats offered at the refinement input: %0d in job_clear cycles, %0d in the first cycle after reset, %0d taken there",
+             offered_at_clear, offered_at_reset, taken_at_edge);
+    if (taken_at_edge != 0)
+      fail($sformatf("%0d beats taken in a job_clear cycle or the first cycle after reset",
+                     taken_at_edge));
     if (input_wait_max >= 0 && input_wait > input_wait_max)
       fail($sformatf("the sequencer waited on the input for %0d cycles, the limit is %0d",
                      input_wait, input_wait_max));
