@@ -394,10 +394,12 @@ after them come from building and verifying the block.
        running job takes only beats with its input tag and drops and counts
        the others, and software gives consecutive integer jobs different
        tags.
-     - frac_tags, frac_reset and frac_codes_a and b (each followed by a job
-       that drops the leftover beats), sys_reset_int and sys_reset_frac (each
-       engine reset alone, then a new pair of jobs bit-exact), sys_tags, and
-       the frac_input_fifo proof (TREADY low outside a running job).
+     - frac_tags (beats of other tags before, inside and after a job),
+       frac_reset, frac_codes_a and frac_codes_b (each followed by a job that
+       drops the leftover beats), sys_reset_int and sys_reset_frac (each
+       engine reset alone in mid-job, then a new pair of jobs bit-exact),
+       sys_tags, and the frac_input_fifo proof (TREADY low outside a running
+       job).
    * - Flushed integer trailers make healthy refinement jobs fail: after an
        integer abort with a job queued, the next refinement job takes the
        queued job's flushed trailer as its first beat.
@@ -406,8 +408,9 @@ after them come from building and verifying the block.
        flushed trailer with the running job's tag ends the job as flushed
        without flushing the queue (job control's ``end_flush``).
      - frac_trailers (the queued job still runs to done), sys_int_abort and
-       sys_int_abort_slow_mem, sys_int_error, and the flushed-end cases of
-       unit_job_ctrl.
+       sys_int_abort_slow_mem (an integer abort with a job queued), and
+       sys_int_error, each followed by a new pair of jobs, and the flushed-end
+       case of unit_job_ctrl, unit_job_ctrl_s5 and unit_job_ctrl_s9.
    * - A reset of the refinement engine alone cannot forget reads in flight on
        a shared memory, so a late burst lands as the next job's data.
      - Medium
@@ -416,43 +419,50 @@ after them come from building and verifying the block.
        reset, and the integer engine's interface states that its stream sink
        need not share its reset.
      - sys_reset_frac and sys_reset_int (reads in flight on both ports at the
-       reset, each port reset with its engine), frac_withdraw (a beat
-       withdrawn without a handshake).
+       reset, each port reset with its engine, and in sys_reset_int a beat
+       withdrawn by the reset), frac_withdraw (a beat withdrawn without a
+       handshake under the input's checker).
    * - Fourteen-bit intermediate predictions overflow: the bright line
        [0,0,0,255,255,0,0,0] gives 20,400 at a half-sample position and the
        dark line gives -4,080.
      - Medium
      - Intermediate predictions are 17-bit signed, and the interface document
        states their ranges at 8 and 10 bits.
-     - unit_frac_interp (both lines at every position and phase, 8 and 10
-       bits), unit_frac_bi (bi rounding of the bright line, 319 clipped to
-       255), and the model self-test.
+     - unit_frac_interp_s1, unit_frac_interp_s2 and unit_frac_interp_s3
+       (both lines at every position and phase, 8 and 10 bits, uni),
+       unit_frac_bi_lines (both lines at 8 and 10 bits, bi, clipped high and
+       low), and the model self-test of make model-test (the bright-line bi
+       sample 319 clipped to 255).
    * - Costs need 24 bits: a 64x64 block at 10 bits with every fractional
        candidate skipped reaches a SATD of 8,380,416, a uni cost of 8,511,486
        and a bi cost of 8,642,556.
      - Medium
      - Cost adders, comparators and record fields are 24 bits.
-     - frac_peak (the design against values computed without the model),
-       unit_frac_lane and unit_frac_bi maximum cases, and the model
-       self-test.
+     - frac_peak (this case, the design against values written in the bench
+       rather than taken from the model), unit_frac_lane_max (uni cost
+       8,511,486), unit_frac_bi_max (bi cost 8,642,556), and the model
+       self-test of make model-test.
    * - The plan gave no way for job control to end a running job as flushed
        while keeping the queue.
      - Medium
      - ``kme_job_ctrl`` gains ``end_flush``, below abort and error and above
        completion in priority. The integer engine connects it to zero.
-     - unit_job_ctrl (flushed ends alone, with an abort, an error, completion
-       and an abort during the drain), frac_trailers.
+     - unit_job_ctrl, unit_job_ctrl_s5 and unit_job_ctrl_s9 (flushed ends
+       alone, with an abort, an error, completion and an abort during the
+       drain), frac_trailers.
    * - The unclamped region origin of a tile can lie four columns left of
        extended x 0 (a vector of -64 at block x 0 with RX 64), which an
        unsigned origin wrapped.
      - High
      - The origin is carried with a sign bit before the clamp.
-     - The rate row of unit_frac_seq, frac_limits, and the frac_window proof.
+     - frac_seq_rate, frac_limits, and the frac_window proof.
    * - After a stopped job left the input FIFO full, TREADY rose one cycle
        late after the next frame start.
      - Low
      - The occupancy clears in the ``job_clear`` cycle.
-     - unit_frac_input (the FIFO filled to 128 records across a frame start).
+     - unit_frac_input, unit_frac_input_s5, unit_frac_input_s9,
+       unit_frac_input_s31 and unit_frac_input_s77 (the FIFO filled to 128
+       records across a frame start).
    * - The integer engine's results unit forces a zero count on every flushed
        trailer, which would be wrong for a running refinement job ended by a
        flushed input trailer.
@@ -460,7 +470,8 @@ after them come from building and verifying the block.
      - The refinement engine's results unit clears its count when each
        trailer is accepted, so the running job's trailer carries its own
        count and queued jobs' flushed trailers carry zero.
-     - frac_trailers and frac_results unit rows.
+     - frac_trailers, frac_results_s1, frac_results_s2 and
+       frac_results_s3.
    * - Software that waits for the integer engine to become idle after a
        failure of either engine hangs, because the integer engine's remaining
        beats wait at the refinement input while no refinement job runs.
@@ -469,3 +480,48 @@ after them come from building and verifying the block.
        job without waiting for the integer engine.
      - sys_int_abort, sys_frac_abort and sys_reset_frac, which follow that
        rule.
+   * - The results unit's ``trl_sent`` was not gated by reset, so a trailer
+       on offer with TREADY high in the first reset cycle pulsed it while the
+       stream took nothing.
+     - Low
+     - ``trl_sent`` is gated by ``rst_n``, as ``m_axis_tvalid`` is.
+     - frac_results_reset (reset in the cycle that the stream first takes a
+       waiting trailer, which fails on the ungated design), and every
+       frac_results row, which checks ``trl_sent`` against the stream
+       handshake in every cycle.
+   * - The input's TREADY was not gated by ``job_clear``, so with the input
+       still open at a frame start a beat offered in the ``job_clear`` cycle
+       was taken and then dropped by the clear. Job control closes the input
+       before every frame start, so the system never reached it.
+     - Low
+     - TREADY is low in the ``job_clear`` cycle, so that beat stays on the
+       stream and the new job takes it in the next cycle. TREADY was already
+       low in the first cycle after reset.
+     - unit_frac_input_edges (the next job's first record offered in exactly
+       the ``job_clear`` cycle with the input open and closed, and in the
+       first cycle after reset, which fails on the ungated design), and
+       sys_reset_frac_offer (an integer beat on offer through the first cycle
+       after a refinement reset and the next ``job_clear``, none taken there,
+       then a bit-exact pair).
+   * - Lane 1's decision fields were unknown in a job with one reference,
+       because its best point was never loaded, so an unknown value could
+       reach the sequencer's held record fields.
+     - Low
+     - The best point registers of each lane are reset. No record changes,
+       because every decision that the sequencer uses follows a load.
+     - Every frac_top row checks both lanes' decision fields for unknown
+       values in every cycle after reset, among them the one-reference rows
+       frac_exact_hd_b64_one_10 and frac_exact_cif_b16_one_10. The latter was
+       run on the design without the reset and fails there.
+   * - The input FIFO's memory is read only in cycles without a write, so in
+       an input burst longer than the prefetch stage the sequencer can wait
+       for a block whose records are in the memory.
+     - Low
+     - Not changed. At 8x8 with two references and records back to back the
+       FIFO stays full and the sequencer never waits on the input, and in the
+       system bench it never waited either. Bursts of 128 beats into an
+       empty FIFO make it wait for 33 cycles in a job of 240 CTUs.
+     - frac_perf_b8_input_wait (2,986 cycles per CTU against 10,880, no
+       waiting cycle), sys_exact_hd_b8_two_8 (no waiting cycle), and
+       frac_burst_b8_input_wait (33 waiting cycles, listed as a known
+       issue).
