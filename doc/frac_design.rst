@@ -182,7 +182,7 @@ output entries, takes a block's records from it when the block starts, and
 adds one for each ``rec_free`` pulse, which the results unit gives as a record
 leaves on the stream. The count starts at ``KME_FRAC_OUT_DEPTH``. The results
 unit accepts a trailer command once its FIFO is empty, sends the trailer beat
-and pulses ``trl_sent``.
+and pulses ``trl_sent`` when the stream takes it. ``trl_sent`` is low in reset.
 
 Record Input
 ============
@@ -314,9 +314,12 @@ block row of the CTU, then to the next CTU, then to the next CTU row, and a
 block is expected only when its top-left sample lies inside the picture. Every
 step is a 13-bit addition and comparison on registered values.
 
-``s_axis_tready`` is a register, gated only by ``job_stop`` and the reset. It
-is set in the cycle after ``job_clear`` and cleared in the cycle after a
-failing beat or a trailer with the job's tag. It is also cleared when the
+``s_axis_tready`` is a register, gated by ``job_stop``, ``job_clear`` and the
+reset. It is low in the ``job_clear`` cycle, because the clear would drop a
+beat taken then, so a beat offered in that cycle stays on the stream and the
+new job takes it in the next cycle. It is set in the cycle after
+``job_clear`` and cleared in the cycle after a failing beat or a trailer with
+the job's tag. It is also cleared when the
 occupancy, which counts every record taken and not yet handed to the
 sequencer, reaches ``KME_FRAC_IN_DEPTH``. It never depends on the TVALID or
 TDATA of its own cycle, so a withdrawn beat has no effect. The beat index of
@@ -334,6 +337,11 @@ halves and reference 1 into the high halves, and raises ``blk_valid`` once
 every reference of the block is present. In an input burst longer than the
 prefetch stage and the block register, the next blocks wait for an idle input
 cycle, at worst about 128 cycles once when the FIFO fills and stops the input.
+With records back to back at 8x8 and two references the FIFO stays full and
+the sequencer never waits on the input, and bursts of 128 beats into an empty
+FIFO after pauses of 3,000 cycles make it wait for 33 cycles in a job of 240
+CTUs (make test-frac, rows frac_perf_b8_input_wait and
+frac_burst_b8_input_wait).
 ``job_clear`` empties the write stage, the memory pointers, the prefetch
 stage, the block register and the occupancy.
 
@@ -381,7 +389,8 @@ the planned 20. ``fin_*`` follow a final slot by IL + 1 cycles. The first slot
 of candidate 0 outside the final pass opens a block and clears the best point.
 Final-pass slots bypass the lane's SATD and never change the best point. When
 no candidate of a block is evaluated, as in lane 1 with one reference, the
-decision fields are undefined and the sequencer ignores them.
+decision fields hold their last value and the sequencer ignores them. The
+best point registers are reset, so these fields are never unknown.
 
 Bi-prediction
 =============

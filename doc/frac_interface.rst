@@ -240,8 +240,9 @@ Tag rule
 
 ``s_axis_tready`` is low while no job runs, while the running job is
 stopping, and from the cycle after the running job takes its input trailer
-until the next frame start. Records that arrive early therefore wait in the
-integer engine. While a job runs and its input is open, it takes beats as its
+until the cycle after the next frame start. Records that arrive early
+therefore wait in the integer engine, and a beat on offer at a frame start is
+taken by the new job. While a job runs and its input is open, it takes beats as its
 input FIFO has room. A beat whose TAG differs from the job's ``IN_TAG`` is
 taken, dropped and counted in ``DROPPED``. A beat with the job's tag is
 checked. The remains of an abandoned integer job are thereby never refined by

@@ -43,7 +43,12 @@ unit_frac_input       dv/unit/frac_input               Random record streams for
                                                        every check code with its beat index, the lowest
                                                        code, every trailer status, other tags before,
                                                        inside and after a job, TVALID withdrawn,
-                                                       job_stop and job_clear in mid-stream
+                                                       job_stop and job_clear in mid-stream, and
+                                                       (unit_frac_input_edges) the next job's first
+                                                       record offered in exactly the job_clear cycle
+                                                       with the input open and closed, and in the
+                                                       first cycle after reset, which must stay on the
+                                                       stream and then be taken by the new job
 unit_frac_seq         dv/unit/frac_seq                 Slot sequence against an independent computation
                                                        (candidates, skips, clamped origins, selects,
                                                        bases, row masks, tile counts, FEDGE, record
@@ -53,7 +58,10 @@ unit_frac_seq         dv/unit/frac_seq                 Slot sequence against an 
                                                        rate with every port ready
 unit_frac_results     dv/unit/frac_results             Record and bi beats, backpressure, trailers of
                                                        every status with counts, a trailer offered while
-                                                       records are queued
+                                                       records are queued, trl_sent against the stream
+                                                       handshake in every cycle, and
+                                                       (frac_results_reset) reset in the cycle that the
+                                                       stream first takes a waiting trailer
 unit_frac_interp      dv/unit/frac_interp              Every phase pair and legal select at 8 and 10 bits,
                                                        flat regions, the bright and dark lines at every
                                                        position and phase, back-to-back tiles
@@ -104,6 +112,16 @@ random_init         The engine started from a random two-state image
 perf, quality       The targets of the Measured Figures section
 ==================  ==========================================================
 
+The bench also checks in every cycle after reset that the decision fields of
+both lanes are known, lane 1 in jobs with one reference included, and counts
+the cycles in which the sequencer would take a block while none is offered
+and records lie in the input FIFO's memory. The rows
+frac_perf_b8_input_wait (records back to back) and frac_burst_b8_input_wait
+(bursts of 128 beats after pauses of 3,000 cycles) print that count with
+the cycles per CTU at 8x8 with two references and fail on any waiting cycle.
+The burst row is a listed known issue, because the sequencer then waits for
+33 cycles in the job.
+
 Every record is compared with the model field by field, and independently
 its SATD is recomputed at the reported vector, its cost from the SATD and the
 vector cost, its vector lies within 3 quarter samples of 4v and is not skipped
@@ -128,7 +146,12 @@ reads in flight and then a new pair of jobs (sys_reset_int, sys_reset_frac),
 the integer engine aborted with a job queued (sys_int_abort,
 sys_int_abort_slow_mem), an integer read error (sys_int_error), beats of
 another tag (sys_tags) and the refinement engine aborted while the integer
-engine sends (sys_frac_abort).
+engine sends (sys_frac_abort). Every system row counts the integer beats on
+offer at the refinement input in a ``job_clear`` cycle and in the first cycle
+after its reset, and fails if one is taken there, and prints the sequencer's
+input waiting cycles. sys_reset_frac_offer resets the refinement engine while
+an integer beat is on offer, so that beat waits through the first cycle after
+the reset and the next ``job_clear``.
 
 Formal Proofs
 =============
