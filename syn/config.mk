@@ -43,10 +43,11 @@ export PLACE_DENSITY = 0.55
 # -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------
-# Hold is repaired on estimated wires, which the routed wires can undercut by
-# several ps at the fast corner, so repair aims 20 ps above zero. Setup at the
-# slow corner has about 300 ps to spare.
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired after clock tree synthesis and again after global routing,
+# both times on estimated wires. The routed clock and data wires undercut those
+# estimates by up to about 21 ps at the fast corner, so repair aims 50 ps above
+# zero. Setup at the slow corner has about 300 ps to spare.
+export HOLD_SLACK_MARGIN = 50
 
 # -----------------------------------------------------------------------------
 # Hooks
