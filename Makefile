@@ -15,7 +15,7 @@ FRAC_TOP_LIST  := dv/tests/frac_top.list
 SYS_TOP_LIST   := dv/tests/sys_top.list
 
 .PHONY: all check lint test test-unit test-top test-frac test-long test-verilator coverage coverage-full \
-  coverage-frac inputs model-test elab formal synth synth-frac study pnr equiv netsim mutants mutants-proofs \
+  coverage-frac inputs model-test elab formal synth synth-frac study pnr pnr-frac equiv netsim mutants mutants-proofs \
   clean
 
 all: check
@@ -155,6 +155,19 @@ pnr: $(SYN_NETLIST)
 	$(PNR_RUN) $(BUILD)/pnr $(SYN_NETLIST)
 	python3 syn/layout_summary.py $(BUILD)/pnr > $(BUILD)/pnr/summary.txt; \
 	  status=$$?; cat $(BUILD)/pnr/summary.txt; exit $$status
+
+# The refinement engine, laid out whole with the same settings and constraints
+SYN_FRAC_NETLIST := $(BUILD)/synth_frac/kme_frac_top.v
+SYN_FRAC_INPUTS  := $(FRAC_LIST) $(wildcard rtl/*.v rtl/include/*.vh rtl/macros/*.v) syn/kme.sdc \
+                    $(wildcard tools/synth.*)
+
+$(SYN_FRAC_NETLIST): $(SYN_FRAC_INPUTS)
+	bash tools/synth.sh $(BUILD)/synth_frac $(FRAC_LIST) kme_frac_top
+
+pnr-frac: $(SYN_FRAC_NETLIST)
+	KME_DESIGN=kme_frac_top $(PNR_RUN) $(BUILD)/pnr_frac $(SYN_FRAC_NETLIST)
+	python3 syn/layout_summary.py $(BUILD)/pnr_frac kme_frac_top > $(BUILD)/pnr_frac/summary.txt; \
+	  status=$$?; cat $(BUILD)/pnr_frac/summary.txt; exit $$status
 
 mutants:
 	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) --kind sim $(if $(ROWS),--rows $(ROWS))

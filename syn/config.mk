@@ -1,11 +1,14 @@
 # =============================================================================
-# config.mk : layout settings of kme_top on ASAP7
+# config.mk : layout settings of both engines on ASAP7
 # =============================================================================
-# KME_ROOT names the repository and KME_NETLIST the netlist of synthesis. Both
-# come from the make pnr target.
+# KME_ROOT names the repository, KME_NETLIST the netlist of synthesis and
+# KME_DESIGN its top level. All three come from the make pnr and make pnr-frac
+# targets.
+
+KME_DESIGN ?= kme_top
 
 export PLATFORM    = asap7
-export DESIGN_NAME = kme_top
+export DESIGN_NAME = $(KME_DESIGN)
 
 export SYNTH_NETLIST_FILES = $(KME_NETLIST)
 export VERILOG_FILES       = $(KME_NETLIST)
@@ -34,8 +37,10 @@ export GDS_ALLOW_EMPTY  = fake.*
 # -----------------------------------------------------------------------------
 # Floorplan
 # -----------------------------------------------------------------------------
-# The 86 macros take about 127,000 um2, 154,000 um2 with their halos, and the
-# cells about 73,000 um2 before buffering.
+# Both engines share one die. The integer engine's 86 macros take about
+# 127,000 um2, 154,000 um2 with their halos, and its cells about 73,000 um2
+# before buffering. The refinement engine's 81 macros take about 125,000 um2,
+# 152,000 um2 with their halos, and its cells about 71,000 um2.
 export DIE_AREA      = 0 0 580 580
 export CORE_AREA     = 5 5 575 575
 export PLACE_DENSITY = 0.55
