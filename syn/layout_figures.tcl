@@ -82,6 +82,24 @@ puts $figures_file "core_area_um2        [format %.0f $core_area]"
 puts $figures_file "cell_area_um2        [format %.0f $cell_area]"
 puts $figures_file "macro_area_um2       [format %.0f $macro_area]"
 puts $figures_file "utilization          [format %.3f [expr {$cell_area / ($core_area - $macro_area)}]]"
+
+# -----------------------------------------------------------------------------
+# Routing
+# -----------------------------------------------------------------------------
+# A signal net with two or more pins and no wire is unrouted.
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] ne "SIGNAL" && [$net getSigType] ne "CLOCK"} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $figures_file "unrouted_nets        $unrouted"
 close $figures_file
 
 # -----------------------------------------------------------------------------

@@ -7,8 +7,10 @@ import sys
 from pathlib import Path
 
 build = Path(sys.argv[1])
-reports = build / 'reports' / 'asap7' / 'kme_top' / 'base'
-results = build / 'results' / 'asap7' / 'kme_top' / 'base'
+design = sys.argv[2] if len(sys.argv) > 2 else 'kme_top'
+reports = build / 'reports' / 'asap7' / design / 'base'
+results = build / 'results' / 'asap7' / design / 'base'
+logs = build / 'logs' / 'asap7' / design / 'base'
 
 # Stage results
 for name in ['5_2_route.odb', '6_final.odb', '6_final.v', '6_final.spef']:
@@ -32,7 +34,7 @@ for line in figures_file.read_text().splitlines():
 expected = ['setup_wns_wc_ps', 'setup_tns_wc_ps', 'setup_failing_wc', 'setup_wns_bc_ps',
             'hold_wns_bc_ps', 'hold_tns_bc_ps', 'hold_failing_bc', 'hold_wns_wc_ps',
             'cells', 'registers', 'macros', 'die_um', 'die_area_um2', 'core_area_um2',
-            'cell_area_um2', 'macro_area_um2', 'utilization']
+            'cell_area_um2', 'macro_area_um2', 'utilization', 'unrouted_nets']
 missing = [name for name in expected if name not in figures]
 if missing:
     print('missing figures: ' + ', '.join(missing))
@@ -49,7 +51,26 @@ figures['drc_violations'] = str(drc_count)
 if drc_count >= 20000:
     figures['drc_violations'] = f'{drc_count} or more'
 
-for name in expected + ['drc_violations']:
+# Stage time and peak memory, one line at the end of each stage's log
+stage_seconds = 0.0
+peak_kb = 0
+stage_lines = 0
+for log in sorted(logs.glob('*.log')):
+    for match in re.finditer(r'Elapsed time: ([\d:.]+)\[h:\]min:sec\..*?Peak memory: (\d+)KB',
+                             log.read_text(errors='replace')):
+        seconds = 0.0
+        for part in match.group(1).split(':'):
+            seconds = seconds * 60 + float(part)
+        stage_seconds += seconds
+        peak_kb = max(peak_kb, int(match.group(2)))
+        stage_lines += 1
+if stage_lines == 0:
+    print(f'no stage times in {logs}')
+    sys.exit(1)
+figures['stage_time_min'] = f'{stage_seconds / 60:.1f}'
+figures['peak_memory_gb'] = f'{peak_kb / 1024 / 1024:.1f}'
+
+for name in expected + ['drc_violations', 'stage_time_min', 'peak_memory_gb']:
     value = figures[name]
     if name.endswith('_ps') and re.fullmatch(r'-?\d+\.\d+', value):
         value = f'{float(value):.1f}'
@@ -65,6 +86,8 @@ for name in ['setup_wns_wc_ps', 'hold_wns_bc_ps', 'hold_wns_wc_ps', 'setup_wns_b
         failures.append(f'{name} is negative')
 if drc_count:
     failures.append('the router left DRC violations')
+if figures['unrouted_nets'] != '0':
+    failures.append('nets are left unrouted')
 for failure in failures:
     print('FAIL: ' + failure)
 sys.exit(1 if failures else 0)
