@@ -2,12 +2,13 @@
 # =============================================================================
 # eqcheck_pair.sh : proves one netlist equal to another
 # =============================================================================
-# Arguments: work folder, golden netlist, candidate netlist. Only a proof
-# passes.
+# Arguments: work folder, golden netlist, candidate netlist, top module
+# (kme_top by default). Only a proof passes.
 set -euo pipefail
 work=$(realpath -m "${1:?work folder}")
 golden=$(realpath "${2:?golden netlist}")
 candidate=$(realpath "${3:?candidate netlist}")
+top=${4:-kme_top}
 : "${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow folder}"
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 budget=${EQ_BUDGET_S:-3600}
@@ -40,8 +41,8 @@ cat > "$work/job.yaml" <<JOB
 input_paths:
   - ['in/golden.v']
   - ['in/candidate.v']
-verilog_design1_top: 'kme_top'
-verilog_design2_top: 'kme_top'
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
 liberty_files: [${libs%, }]
 mode: replace
 golden_x: free

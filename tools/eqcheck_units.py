@@ -12,6 +12,7 @@ logic crosses them. Only exit 0 of every job passes.
 """
 import argparse
 import concurrent.futures
+import glob
 import os
 import re
 import shutil
@@ -24,6 +25,8 @@ LIBS = ['asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz', 'asap7sc7p5t_INVBUF_RVT_SS_n
         'asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz', 'asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib',
         'asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz']
 MODULE = re.compile(r'^module\s+(\\\S+|[A-Za-z_][A-Za-z0-9_$]*)\s*\(', re.M)
+X_FINDINGS = {'x', 'z', 'undriven', 'full_case', 'parallel_case'}
+DEFINE = re.compile(r'^\s*`define\s+(\w+)\s+(\S+)', re.M)
 
 
 def split_modules(text):
@@ -41,6 +44,29 @@ def base_name(variant, units):
     return None
 
 
+# A unit's parameters by name, with `MACRO values read from the include
+# folders of the file list, because synthesis keeps one variant of a unit
+# under its plain name whatever its parameters
+def unit_parameters(spec, file_list):
+    macros = {}
+    for line in open(file_list):
+        line = line.strip()
+        if line.startswith('+incdir+'):
+            for path in sorted(glob.glob(os.path.join(line[len('+incdir+'):], '*.vh'))):
+                macros.update(DEFINE.findall(open(path).read()))
+    parameters = {}
+    for item in (spec or '').split():
+        unit, _, values = item.partition(':')
+        for pair in values.split(','):
+            name, _, value = pair.partition('=')
+            if value.startswith('`'):
+                if value[1:] not in macros:
+                    sys.exit('macro %s of unit %s is not defined' % (value, unit))
+                value = macros[value[1:]]
+            parameters.setdefault(unit, []).append('%s=%s' % (name, value))
+    return parameters
+
+
 def lib_list():
     folder = os.path.join(os.environ['FLOW_HOME'], 'platforms', 'asap7', 'lib', 'NLDM')
     return [os.path.join(folder, name) for name in LIBS] + \
@@ -50,21 +76,28 @@ def lib_list():
 # -----------------------------------------------------------------------------
 # One job
 # -----------------------------------------------------------------------------
-def prove(unit, variant, body, children, work, budget, threads):
+def prove(unit, variant, body, children, work, budget, threads, file_list, parameters, golden_x):
     folder = os.path.join(work, variant.replace('$', '_'))
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(os.path.join(folder, 'in'))
 
     # Golden: the RTL module with kept children and macros as boxes
     command = ['gatesyn', 'ref', '--top', unit]
+    for parameter in parameters:
+        command += ['-G', parameter]
     for box in children + MACROS:
         command += ['--blackbox', box]
     command += ['-o', 'in/golden.v', '--findings', 'in/golden.findings']
-    command += ['rtl/macros/%s.v' % m for m in MACROS] + ['-f', 'rtl/kme.f']
+    command += ['rtl/macros/%s.v' % m for m in MACROS] + ['-f', file_list]
     command = [arg if not arg.startswith('in/') else os.path.join(folder, arg) for arg in command]
     result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     if result.returncode != 0:
         return variant, 'reference failed: ' + result.stdout[-400:], 0.0, 1
+    if golden_x == 'dont_care':
+        findings = open(os.path.join(folder, 'in', 'golden.findings')).read().split('\n')
+        sources = [line for line in findings if line.split(' ')[0] in X_FINDINGS]
+        if sources:
+            return variant, 'x in the reference beside the open pins: ' + '; '.join(sources[:4]), 0.0, 1
 
     # Boxes of the kept children; the macros come from their Liberty files
     boxes = split_modules(open(os.path.join(folder, 'in', 'golden.v.boxes')).read())
@@ -88,7 +121,7 @@ def prove(unit, variant, body, children, work, budget, threads):
         handle.write("verilog_design2_top: '%s'\n" % variant)
         handle.write('liberty_files: [%s]\n' % ', '.join("'%s'" % lib for lib in lib_list()))
         handle.write('mode: replace\n')
-        handle.write('golden_x: free\n')
+        handle.write('golden_x: %s\n' % golden_x)
         handle.write('coarse_cells: true\n')
         handle.write("clock: ['clk']\n")
         handle.write('report_json: report.json\n')
@@ -122,6 +155,10 @@ def main():
     parser.add_argument('--netlist', required=True)
     parser.add_argument('--work', required=True)
     parser.add_argument('--units', required=True, help='unit:child,child ... for each kept module')
+    parser.add_argument('--file-list', default='rtl/kme.f')
+    parser.add_argument('--params', default='', help='unit:NAME=VALUE,NAME=VALUE ...')
+    parser.add_argument('--open-pins', default='',
+                        help='units whose RTL leaves inputs of a kept module open')
     parser.add_argument('--budget', type=int, default=3600)
     parser.add_argument('--threads', type=int, default=2)
     parser.add_argument('--jobs', type=int, default=1)
@@ -135,6 +172,16 @@ def main():
     work = os.path.realpath(args.work)
     os.makedirs(work, exist_ok=True)
     modules = split_modules(open(args.netlist).read())
+    parameters = unit_parameters(args.params, args.file_list)
+
+    # An input of a kept module that the RTL leaves open is x in the
+    # reference and a tie cell in the netlist, and the two can agree only if
+    # that x may take the tie's value. Such units are proved with the x of
+    # the reference as don't care.
+    open_pins = set(args.open_pins.split())
+    unknown = (set(parameters) | open_pins) - set(tree)
+    if unknown:
+        sys.exit('parameters or open pins given for modules that are no unit: ' + ', '.join(sorted(unknown)))
 
     jobs = []
     covered = set()
@@ -151,7 +198,9 @@ def main():
 
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(prove, unit, name, body, kids, work, args.budget, args.threads)
+        futures = [pool.submit(prove, unit, name, body, kids, work, args.budget, args.threads,
+                               args.file_list, parameters.get(unit, []),
+                               'dont_care' if unit in open_pins else 'free')
                    for unit, name, body, kids in jobs]
         for future in concurrent.futures.as_completed(futures):
             variant, verdict, seconds, code = future.result()
