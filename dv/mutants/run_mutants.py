@@ -23,6 +23,11 @@ that is overwritten before it is read, which eqy cannot clear because it
 starts from an arbitrary state. reset_equivalence.py then proves MODULE of
 the copy equal to the tree's on every cycle after a reset cycle, comparing
 the outputs named PREFIX_* only while PREFIX_valid is high.
+
+A row whose test is "start-equivalence:MODULE[:OPTION...]" is proved by
+start_equivalence.py, which runs both copies from one shared start state and
+a reset cycle. Each OPTION is differ=REGISTER, qualify=PREFIX or
+hold=INPUT/EVENT, passed on as the script's option of that name.
 """
 import argparse
 import concurrent.futures
@@ -112,6 +117,27 @@ def prove_from_reset(row, folder, timeout):
     return 'proved equivalent' if result.returncode == 0 else 'not proved'
 
 
+def prove_from_start(row, folder, timeout):
+    fields = row['test'].split(':')
+    target = re.search(r'(\w+)\s*(?:\[[^\]]*\]\s*)?<?=(?!=)', row['old'])
+    if target is None:
+        return 'no register on the line'
+    command = [sys.executable, 'dv/mutants/start_equivalence.py', '--gold', os.getcwd(),
+               '--gate', os.path.abspath(folder), '--module', fields[1],
+               '--register', target.group(1), '--work', os.path.join(folder, 'start_proof'),
+               '--timeout', str(timeout)]
+    for option in fields[2:]:
+        key, _, value = option.partition('=')
+        if key not in ('differ', 'qualify', 'hold') or not value:
+            return 'bad proof option'
+        command += [f'--{key}', value.replace('/', ':')]
+    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    open(os.path.join(folder, 'start_proof.log'), 'w').write(result.stdout)
+    if result.returncode == 2:
+        return 'time-out'
+    return 'proved equivalent' if result.returncode == 0 else 'not proved'
+
+
 def run_one(row, build, timeout):
     folder = os.path.join(build, f'm{int(row["id"]):02d}')
     shutil.rmtree(folder, ignore_errors=True)
@@ -128,6 +154,8 @@ def run_one(row, build, timeout):
     open(target, 'w').write('\n'.join(lines))
     if row['test'].startswith('reset-equivalence:'):
         return prove_from_reset(row, folder, timeout)
+    if row['test'].startswith('start-equivalence:'):
+        return prove_from_start(row, folder, timeout)
     if row['test'].startswith('equivalence:'):
         fields = row['test'].split(':')
         return prove_equivalent(folder, fields[1], timeout, whole=fields[2:] == ['pdr'])
@@ -174,7 +202,7 @@ def main():
     if args.rows:
         selected = [row for row in selected if row['id'] in args.rows]
     if args.kind != 'all':
-        proved = ('equivalence:', 'reset-equivalence:')
+        proved = ('equivalence:', 'reset-equivalence:', 'start-equivalence:')
         selected = [row for row in selected if row['test'].startswith(proved) == (args.kind == 'proof')]
     if not selected:
         sys.exit('no mutant selected')
@@ -200,7 +228,10 @@ def main():
     if args.record:
         outcome_of = {row['id']: outcome for row, outcome in zip(selected, outcomes)}
         for row in rows:
-            row['result'] = outcome_of.get(row['id'], row['result'])
+            # A proved row keeps the reason and time written after its outcome
+            outcome = outcome_of.get(row['id'], row['result'])
+            if row['result'].split(':')[0] != outcome:
+                row['result'] = outcome
         with open(args.table, 'w', newline='') as handle:
             writer = csv.DictWriter(handle, fieldnames=list(rows[0].keys()), lineterminator='\n')
             writer.writeheader()
