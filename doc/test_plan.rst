@@ -868,10 +868,10 @@ every variable of the model that has no initial value
 (``+verilator+rand+reset+2``), not the design alone.
 
 The figures measured by ``make coverage`` are listed below. Every figure is
-taken after the exclusions. The halt arm of the field writer's address state
-(``rtl/kme_fetch_field.v`` line 184) is the one point that no row reaches
-since release 1.1: the row fetch_stop_field_sum stops the fetch engine in the
-sum state, one cycle before it.
+taken after the exclusions. They were measured before the row
+``fetch_stop_field_addr`` was added, when the halt arm of the field writer's
+address state (``rtl/kme_fetch_field.v`` line 184) was the one point that no
+row reached. ``make coverage`` has not been run again since.
 
 ==========================  ==========  ========  ==========  ========
 File                             Lines    Line %    Branches  Branch %
@@ -930,7 +930,12 @@ kme_fetch_band.v      435   Default arm of the state case. Encodings 14 and 15
 The halt arm of the sum state of the field writer (``rtl/kme_fetch_field.v``
 line 179) was reached by no row, because a stop must arrive in the one cycle
 after a field beat is taken. The unit row ``fetch_stop_field_sum`` repeats
-``fetch_stop_fields`` with the stop at cycle 292, which reaches it.
+``fetch_stop_fields`` with the stop at cycle 292, which reaches it. Since
+release 1.1 that stop no longer reaches the halt arm of the address state
+(line 184), and the row ``fetch_stop_field_addr`` puts the stop one cycle
+later, at cycle 293, which does. A coverage run of the fetch unit list alone
+(``run_coverage.py`` with ``dv/tests/unit_fetch.list``) hits all 24 branch
+points of ``kme_fetch_field.v``.
 
 ``make coverage``, which continuous integration runs, leaves out the search
 unit list, and ``make coverage-full`` runs every list. The other lists reach
