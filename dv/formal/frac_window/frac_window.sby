@@ -9,13 +9,15 @@ cover
 prove: mode prove
 prove: depth 5
 cover: mode cover
-cover: depth 16
+cover: depth 32
 
 [engines]
 smtbmc bitwuzla
 
 [script]
 read_slang -I . frac_window.sv kme_frac_seq.v kme_frac_seq_issue.v kme_frac_seq_geom.v --top fv_frac_window
+opt_clean
+cutpoint w:u_seq.geo_col_last w:u_seq.geo_row_last
 prep -flatten -top fv_frac_window
 memory_map
 opt -fast

@@ -706,4 +706,10 @@ module fv_frac_window (
 
   c_row_above: cover property (@(posedge clk) check && cb_rd_valid && win0_rd_y == row_lo(read_row));
 
+  c_release: cover property (@(posedge clk) check && cb_release_valid && win1_gd_release);
+
+  c_row_release: cover property (@(posedge clk) check && row_release);
+
+  c_next_read: cover property (@(posedge clk) check && cb_rd_valid && released_seq_reg != 3'd0);
+
 endmodule
