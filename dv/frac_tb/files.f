@@ -3,6 +3,8 @@
 +incdir+dv/frac_model
 +incdir+dv/tb
 -f rtl/kme_frac_sim.f
+dv/formal/frac_seq_records/frac_seq_records_sva.sv
+dv/formal/frac_bi_pair/frac_bi_pair_sva.sv
 dv/tb/kme_tb_pkg.sv
 dv/tb/kme_tb_ctl.sv
 dv/tb/kme_tb_axil.sv
