@@ -75,14 +75,22 @@ module tb_frac_top;
   longint input_wait     = 0;
   longint input_wait_max = -1;
 
+  // A gate-level netlist has none of these nets, so a row that asks for the
+  // figure fails there.
+`ifndef KME_TB_NETLIST
   always @(posedge clk) begin
     if (rst_n && dut.u_seq.blk_ready && !dut.u_input.blk_valid &&
         dut.u_input.ram_count_reg != 0)
       input_wait++;
   end
+`endif
 
   task automatic check_input_wait();
     void'($value$plusargs("input_wait_max=%d", input_wait_max));
+`ifdef KME_TB_NETLIST
+    if (input_wait_max >= 0) fail("the input wait cannot be counted on a netlist");
+    return;
+`endif
     $display("FIGURE input_wait %0d cycles", input_wait);
     if (input_wait_max >= 0 && input_wait > input_wait_max)
       fail($sformatf("the sequencer waited on the input for %0d cycles, the limit is %0d",
@@ -119,6 +127,7 @@ module tb_frac_top;
     if (rst_q && $isunknown({irq, src.tready}))
       fail($sformatf("irq %b or s_axis_tready %b unknown", irq, src.tready));
 
+`ifndef KME_TB_NETLIST
     // Both lanes' decisions are known once reset has been seen, lane 1 in a
     // job with one reference as well
     if (rst_q && rst_n &&
@@ -127,6 +136,7 @@ module tb_frac_top;
       fail($sformatf("lane decision unknown: valid %b cand %h dx %h dy %h satd %h cost %h vcost %h",
                      dut.dec_valid, dut.dec_cand, dut.dec_dx, dut.dec_dy, dut.dec_satd,
                      dut.dec_cost, dut.dec_vcost));
+`endif
     rst_q = rst_n;
   end
 
