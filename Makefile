@@ -15,7 +15,7 @@ FRAC_TOP_LIST  := dv/tests/frac_top.list
 SYS_TOP_LIST   := dv/tests/sys_top.list
 
 .PHONY: all check lint test test-unit test-top test-frac test-long test-verilator coverage coverage-full \
-  coverage-frac inputs model-test elab formal synth synth-frac study pnr equiv netsim mutants mutants-proofs \
+  coverage-frac inputs model-test elab formal synth synth-frac study pnr equiv equiv-frac netsim netsim-frac mutants mutants-proofs \
   clean
 
 all: check
@@ -133,12 +133,24 @@ ROUTED ?=
 equiv:
 	bash tools/equiv.sh $(BUILD)/equiv $(BUILD)/synth/kme_top.v $(ROUTED)
 
+equiv-frac:
+	bash tools/equiv.sh --top kme_frac_top $(BUILD)/equiv_frac $(BUILD)/synth_frac/kme_frac_top.v $(ROUTED)
+
 # NETLIST names the netlist to simulate: that of make synth by default, or the
 # routed one. The scenarios run from unknown values with X checks.
 NETLIST ?= $(BUILD)/synth/kme_top.v
 
 netsim: inputs
 	python3 dv/netsim/run_netsim.py --netlist $(NETLIST) --build $(BUILD)/netsim/$(notdir $(basename $(NETLIST))) \
+	  --jobs $(if $(filter $(JOBS),1),1,2) $(if $(ONLY),--only $(ONLY))
+
+# The same for the refinement engine, on the netlist of make synth-frac by
+# default
+NETLIST_FRAC = $(if $(filter command line environment,$(origin NETLIST)),$(NETLIST),$(BUILD)/synth_frac/kme_frac_top.v)
+
+netsim-frac: inputs
+	python3 dv/netsim/run_netsim.py --top kme_frac_top --netlist $(NETLIST_FRAC) \
+	  --build $(BUILD)/netsim_frac/$(notdir $(basename $(NETLIST_FRAC))) \
 	  --jobs $(if $(filter $(JOBS),1),1,2) $(if $(ONLY),--only $(ONLY))
 
 # -----------------------------------------------------------------------------

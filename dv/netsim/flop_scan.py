@@ -2,8 +2,9 @@
 # =============================================================================
 # flop_scan.py : writes the flop scan of a netlist
 # =============================================================================
-"""Write a module, bound into kme_top, that tests the output of every flop of a
-gate-level netlist for unknown bits when kme_netsim_pkg::flop_check fires.
+"""Write a module, bound into the top module, that tests the output of every
+flop of a gate-level netlist for unknown bits when kme_netsim_pkg::flop_check
+fires.
 
 The module is generated for each netlist in the build folder and is not kept
 in the repository. The run fails if the netlist holds a sequential cell of the
@@ -33,6 +34,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('netlist')
     parser.add_argument('output')
+    parser.add_argument('--top', default='kme_top')
     args = parser.parse_args()
 
     flops = []
@@ -66,7 +68,7 @@ def main():
                           % (reference, text))
             out.write('  end\n\n')
         out.write('endmodule\n\n')
-        out.write('bind kme_top kme_flop_scan u_flop_scan ();\n')
+        out.write('bind %s kme_flop_scan u_flop_scan ();\n' % args.top)
     print('flop_scan: %d flops' % len(flops))
 
 

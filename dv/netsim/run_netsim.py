@@ -19,30 +19,66 @@ import sys
 import time
 
 # -----------------------------------------------------------------------------
-# Scenarios
+# Scenarios and testbenches of each top
 # -----------------------------------------------------------------------------
-SCENARIOS = [
-    ('netsim_cif_noise', 13, '+test=cif +gen=noise +pairs=1'),
-    ('netsim_abort_restart', 316, '+test=abort_restart +gen=noise'),
-]
-
-TESTBENCH = [
-    'dv/tb/kme_tb_pkg.sv',
+CHECKERS = [
     'dv/netsim/kme_netsim_pkg.sv',
     'dv/netsim/kme_macro_xcheck.sv',
-    'dv/netsim/kme_port_xcheck.sv',
-    'dv/netsim/kme_netsim_bind.sv',
-    'dv/tb/kme_tb_ctl.sv',
-    'dv/tb/kme_tb_axil.sv',
-    'dv/tb/kme_tb_axi_mem.sv',
-    'dv/tb/kme_tb_stream.sv',
-    'dv/tb/kme_tb_env.sv',
-    'dv/tb/kme_tb_tests.sv',
-    'dv/tb/kme_tb_cover.sv',
-    'dv/tb/tb_top.sv',
+    'dv/netsim/kme_flop_xcheck.sv',
 ]
+TOPS = {
+    'kme_top': {
+        'scenarios': [
+            ('netsim_cif_noise', 13, '+test=cif +gen=noise +pairs=1', ''),
+            ('netsim_abort_restart', 316, '+test=abort_restart +gen=noise', ''),
+        ],
+        'includes': ['rtl/include', 'dv/model', 'dv/tb'],
+        'testbench': ['dv/tb/kme_tb_pkg.sv'] + CHECKERS + [
+            'dv/netsim/kme_port_xcheck.sv',
+            'dv/netsim/kme_netsim_bind.sv',
+            'dv/tb/kme_tb_ctl.sv',
+            'dv/tb/kme_tb_axil.sv',
+            'dv/tb/kme_tb_axi_mem.sv',
+            'dv/tb/kme_tb_stream.sv',
+            'dv/tb/kme_tb_env.sv',
+            'dv/tb/kme_tb_tests.sv',
+            'dv/tb/kme_tb_cover.sv',
+            'dv/tb/tb_top.sv',
+        ],
+        'bench': 'tb_top',
+        'csrc': 'dv/model/kme_model.c',
+        'allowed': 'dv/netsim/x_allowed.txt',
+        'cycles': r'jobs ended, \d+ records, \d+ trailers, (\d+) cycles',
+    },
+    'kme_frac_top': {
+        'scenarios': [
+            ('netsim_frac_one_ref', 481,
+             '+test=exact +size=cif +gen=noise +block=1 +jobs=1', 'dv/netsim/x_allowed_frac_one.txt'),
+            ('netsim_frac_two_ref', 482,
+             '+test=exact +size=cif +gen=testsrc2 +block=2 +two_ref +jobs=1', ''),
+        ],
+        'includes': ['rtl/include', 'dv/model', 'dv/frac_model', 'dv/tb'],
+        'testbench': ['dv/tb/kme_tb_pkg.sv'] + CHECKERS + [
+            'dv/netsim/kme_frac_port_xcheck.sv',
+            'dv/netsim/kme_frac_netsim_bind.sv',
+            'dv/tb/kme_tb_ctl.sv',
+            'dv/tb/kme_tb_axil.sv',
+            'dv/tb/kme_tb_axi_mem.sv',
+            'dv/tb/kme_tb_stream.sv',
+            'dv/tb/kme_tb_env.sv',
+            'dv/frac_tb/kme_frac_tb_pkg.sv',
+            'dv/frac_tb/kme_frac_tb_source.sv',
+            'dv/frac_tb/kme_frac_tb_sink.sv',
+            'dv/frac_tb/kme_frac_tb_tests.sv',
+            'dv/frac_tb/tb_frac_top.sv',
+        ],
+        'bench': 'tb_frac_top',
+        'csrc': 'dv/model/kme_model.c dv/frac_model/kme_frac_model.c',
+        'allowed': 'dv/netsim/x_allowed_frac.txt',
+        'cycles': r'\[netsim\] (\d+) cycles',
+    },
+}
 MACROS = 'rtl/kme_macros.f'
-ALLOWED = 'dv/netsim/x_allowed.txt'
 
 
 def cell_models():
@@ -56,10 +92,10 @@ def cell_models():
     return models + [os.path.join(folder, 'empty.v')]
 
 
-def write_file_list(build, netlist, scan):
+def write_file_list(build, netlist, scan, top):
     path = os.path.join(build, 'files.f')
     with open(path, 'w') as handle:
-        for folder in ('rtl/include', 'dv/model', 'dv/tb'):
+        for folder in top['includes']:
             handle.write(f'+incdir+{folder}\n')
         handle.write('+define+KME_TB_NETLIST\n')
         for model in cell_models():
@@ -67,7 +103,7 @@ def write_file_list(build, netlist, scan):
         handle.write(f'-f {MACROS}\n')
         handle.write(netlist + '\n')
         handle.write(scan + '\n')
-        for source in TESTBENCH:
+        for source in top['testbench']:
             handle.write(source + '\n')
     return path
 
@@ -93,12 +129,13 @@ def verdict(output, code):
     return reasons
 
 
-def run(name, seed, plusargs, build, file_list, beat):
+def run(name, seed, plusargs, extra_allowed, top, build, file_list, beat):
     template = os.environ.get('NETSIM_TEMPLATE')
     if not template:
         return name, ['NETSIM_TEMPLATE is not set'], 0.0, None
-    plusargs = f'{plusargs} +x_allowed={ALLOWED} +netsim_beat={beat}'
-    command = template.format(flist=file_list, csrc='dv/model/kme_model.c', top='tb_top',
+    allowed = ','.join(path for path in (top['allowed'], extra_allowed) if path)
+    plusargs = f'{plusargs} +x_allowed={allowed} +netsim_beat={beat}'
+    command = template.format(flist=file_list, csrc=top['csrc'], top=top['bench'],
                               seed=seed, cache=os.path.join(build, 'cache', name),
                               plusargs=plusargs)
     log_path = os.path.join(build, name + '.log')
@@ -109,7 +146,7 @@ def run(name, seed, plusargs, build, file_list, beat):
         code = subprocess.call(shlex.split(command), stdout=log, stderr=subprocess.STDOUT)
     seconds = time.time() - start
     output = open(log_path, errors='replace').read()
-    cycles = re.search(r'jobs ended, \d+ records, \d+ trailers, (\d+) cycles', output)
+    cycles = re.search(top['cycles'], output)
     return name, verdict(output, code), seconds, int(cycles.group(1)) if cycles else None
 
 
@@ -117,6 +154,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--netlist', required=True)
     parser.add_argument('--build', required=True)
+    parser.add_argument('--top', default='kme_top', choices=sorted(TOPS))
     parser.add_argument('--jobs', type=int, default=2)
     parser.add_argument('--only', default=None, help='run scenarios whose name contains this')
     parser.add_argument('--beat', type=int, default=10000, help='cycles between progress lines')
@@ -125,17 +163,20 @@ def main():
     if not os.path.isfile(args.netlist):
         sys.exit(f'netlist {args.netlist} not found')
     os.makedirs(args.build, exist_ok=True)
+    top = TOPS[args.top]
     scan = os.path.join(args.build, 'kme_flop_scan.sv')
-    subprocess.check_call([sys.executable, 'dv/netsim/flop_scan.py', args.netlist, scan])
-    file_list = write_file_list(args.build, args.netlist, scan)
+    subprocess.check_call([sys.executable, 'dv/netsim/flop_scan.py', args.netlist, scan,
+                           '--top', args.top])
+    file_list = write_file_list(args.build, args.netlist, scan, top)
 
-    rows = [row for row in SCENARIOS if not args.only or args.only in row[0]]
+    rows = [row for row in top['scenarios'] if not args.only or args.only in row[0]]
     if not rows:
         sys.exit('no scenario selected')
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run, name, seed, plusargs, args.build, file_list, args.beat)
-                   for name, seed, plusargs in rows]
+        futures = [pool.submit(run, name, seed, plusargs, allowed, top, args.build, file_list,
+                               args.beat)
+                   for name, seed, plusargs, allowed in rows]
         for future in concurrent.futures.as_completed(futures):
             name, reasons, seconds, cycles = future.result()
             rate = f'{cycles / seconds:6.1f} cycles/s' if cycles and seconds else ''
