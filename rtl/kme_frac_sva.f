@@ -14,3 +14,4 @@ rtl/sva/kme_frac_lane_sva.sv
 rtl/sva/kme_frac_bi_sva.sv
 rtl/sva/kme_frac_results_sva.sv
 rtl/sva/kme_frac_top_sva.sv
+rtl/sva/kme_frac_bound_sva.sv

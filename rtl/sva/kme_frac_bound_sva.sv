@@ -1,0 +1,219 @@
+// =============================================================================
+// kme_frac_bound_sva.sv : block completion bound and its assumptions
+// =============================================================================
+`include "kme_frac_defs.vh"
+
+module kme_frac_bound_sva (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        job_clear,
+    input logic                        job_stop,
+    input logic [     `KME_FJOB_W-1:0] job_active,
+    input logic                        s_axis_tvalid,
+    input logic                        s_axis_tready,
+    input logic [`KME_AXIS_DATA_W-1:0] s_axis_tdata,
+    input logic                        in_push,
+    input logic                        blk_valid,
+    input logic                        blk_ready,
+    input logic                        ctu_open,
+    input logic                        room_short,
+    input logic                        slot_waiting,
+    input logic [                 1:0] win_rd_ready,
+    input logic                        cb_rd_ready,
+    input logic                        m_axis_tvalid,
+    input logic                        m_axis_tready,
+    input logic                        m_axis_tlast
+);
+
+  // ---------------------------------------------------------------------------
+  // Limits of the environment assumptions
+  // ---------------------------------------------------------------------------
+  localparam int OUT_WAIT_MAX = 4096;
+  localparam int GRANT_WAIT_MAX = 4096;
+  localparam int OPEN_WAIT_MAX = 262144;
+
+  // Per-block issue period and the latency of a block on its own
+  localparam int PERIOD_ONE = 14;
+  localparam int PERIOD_TWO = 27;
+  localparam int ALONE_ONE = 34;
+  localparam int ALONE_TWO = 49;
+
+  bit past_rst_n = 1'b0;
+  always @(posedge clk) past_rst_n <= rst_n;
+
+  wire        two_ref = job_active[`KME_FJ_TWO_REF];
+  wire [12:0] width = job_active[`KME_FJ_WIDTH];
+  wire [11:0] height = job_active[`KME_FJ_HEIGHT];
+  wire [ 1:0] block = job_active[`KME_FJ_BLOCK];
+
+  function automatic int tiles(input int x, input int y);
+    int n;
+    int span_x;
+    int span_y;
+    n = 8 << block;
+    span_x = (int'(width) - x < n) ? int'(width) - x : n;
+    span_y = (int'(height) - y < n) ? int'(height) - y : n;
+    return ((span_x + 7) / 8) * ((span_y + 7) / 8);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stall cycles that the environment causes
+  // ---------------------------------------------------------------------------
+  wire out_stall = m_axis_tvalid && !m_axis_tready;
+  wire grant_stall = slot_waiting && !(win_rd_ready[0] && (win_rd_ready[1] || !two_ref) && cb_rd_ready);
+  wire open_stall = blk_valid && !blk_ready && !ctu_open;
+  wire room_stall = blk_valid && !blk_ready && room_short;
+  wire input_stall = s_axis_tvalid && s_axis_tready;
+  wire stall = out_stall || grant_stall || open_stall || room_stall || input_stall;
+
+  longint cycle;
+  longint stalls;
+  int out_wait;
+  int grant_wait;
+  int open_wait;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle      <= 0;
+      stalls     <= 0;
+      out_wait   <= 0;
+      grant_wait <= 0;
+      open_wait  <= 0;
+    end else begin
+      cycle      <= cycle + 1;
+      stalls     <= stalls + longint'(stall);
+      out_wait   <= out_stall ? out_wait + 1 : 0;
+      grant_wait <= grant_stall ? grant_wait + 1 : 0;
+      open_wait  <= open_stall ? open_wait + 1 : 0;
+    end
+  end
+
+  a_out_wait :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) out_wait < OUT_WAIT_MAX)
+  else $error("output stream held a beat for %0d cycles", OUT_WAIT_MAX);
+
+  a_grant_wait :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) grant_wait < GRANT_WAIT_MAX)
+  else $error("a read port withheld its grant for %0d cycles", GRANT_WAIT_MAX);
+
+  a_open_wait :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) open_wait < OPEN_WAIT_MAX)
+  else $error("a block waited %0d cycles for its CTU to open", OPEN_WAIT_MAX);
+
+  // ---------------------------------------------------------------------------
+  // Blocks from the cycle their last record enters the FIFO
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint start;
+    longint start_stalls;
+    longint budget;
+    longint period;
+  } pending_t;
+
+  pending_t pending[$];
+  int       in_records;
+  int       out_records;
+  longint   owed;
+
+  wire record_out = m_axis_tvalid && m_axis_tready && !m_axis_tlast;
+
+  always @(posedge clk) begin
+    int     t;
+    longint period;
+    longint owed_next;
+    if (!rst_n || job_clear) begin
+      pending.delete();
+      in_records  <= 0;
+      out_records <= 0;
+      owed        <= 0;
+    end else begin
+      owed_next = owed;
+      if (record_out && pending.size() != 0) begin
+        if (out_records == (two_ref ? 2 : 0)) begin
+          owed_next = owed_next - pending[0].period;
+          pending.pop_front();
+          out_records <= 0;
+        end else begin
+          out_records <= out_records + 1;
+        end
+      end
+      if (in_push) begin
+        if (!two_ref || in_records == 1) begin
+          t = tiles(int'(s_axis_tdata[43:32]), int'(s_axis_tdata[55:44]));
+          period = two_ref ? 18 * t + PERIOD_TWO : 17 * t + PERIOD_ONE;
+          pending.push_back('{
+              start: cycle,
+              start_stalls: stalls,
+              budget: owed_next + (two_ref ? 18 * t + ALONE_TWO : 17 * t + ALONE_ONE),
+              period: period
+          });
+          owed_next  = owed_next + period;
+          in_records <= 0;
+        end else begin
+          in_records <= in_records + 1;
+        end
+      end
+      owed <= owed_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completion bound of the oldest block, in cycles without a stall
+  // ---------------------------------------------------------------------------
+  // Blocks leave in order, so a late block is caught once it is the oldest.
+  // A job that stops leaves its FIFO's blocks behind until the next frame
+  // start, so the bound rests from job_stop to job_clear. The slack is taken
+  // at each clock edge into a register, which the assertion reads.
+  logic   stopped_reg;
+  logic   late_reg;
+  longint used_reg;
+  longint checked = 0;
+  longint least_slack = -1;
+
+  always @(posedge clk) begin
+    longint used;
+    longint slack;
+    late_reg <= 1'b0;
+    if (!rst_n || job_clear) begin
+      stopped_reg <= 1'b0;
+    end else if (job_stop) begin
+      stopped_reg <= 1'b1;
+    end else if (!stopped_reg && pending.size() != 0) begin
+      used  = (cycle - pending[0].start) - (stalls - pending[0].start_stalls);
+      slack = pending[0].budget - used;
+      late_reg <= slack < 0;
+      used_reg <= used;
+      if (least_slack < 0 || slack < least_slack) least_slack <= slack;
+      if (record_out && out_records == (two_ref ? 2 : 0)) checked <= checked + 1;
+    end
+  end
+
+  final $display("completion bound: %0d blocks checked, least slack %0d cycles", checked, least_slack);
+
+  a_block_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) !late_reg)
+  else $error("block's records still owed after %0d cycles without a stall", used_reg);
+
+endmodule
+
+bind kme_frac_top kme_frac_bound_sva u_bound_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .job_clear    (job_clear),
+    .job_stop     (job_stop),
+    .job_active   (job_active),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .s_axis_tdata (s_axis_tdata),
+    .in_push      (u_input.push),
+    .blk_valid    (blk_valid),
+    .blk_ready    (blk_ready),
+    .ctu_open     (u_seq.ctu_valid_reg && u_seq.ctu_open_reg),
+    .room_short   (u_seq.room_reg < u_seq.block_need),
+    .slot_waiting (u_seq.u_issue.s_valid_reg),
+    .win_rd_ready (win_rd_ready),
+    .cb_rd_ready  (cb_rd_ready),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tlast (m_axis_tlast)
+);
