@@ -396,6 +396,65 @@ that tile. The result follows the last tile by ``KME_FRAC_SATD_LAT`` + 2
 cycles. No state outlives a block, so frame start needs no action in this
 unit.
 
+Completion Bound
+================
+
+Every block leaves within a bound counted from the cycle in which its last
+input record enters the input FIFO to the cycle in which the stream takes its
+last record beat. Records leave in block order, so the bound of a block
+includes the blocks pushed before it that have not yet left.
+
+A block of T tiles holds the issue for a period P, and a block that finds the
+engine empty needs a latency A from its push to its last beat. Both are listed
+below in cycles.
+
+==========  ==========  ==========
+References  Period P    Latency A
+==========  ==========  ==========
+1           17T + 14    17T + 34
+2           18T + 27    18T + 49
+==========  ==========  ==========
+
+The period holds one slot per cycle for 17 slots a tile (18 with the final
+pass), 14 idle cycles from the last slot of round 1 to the first slot of round
+2 (the read latency of 3, the lane's 9, the decision register and the change
+of round) and, with two references, 13 idle cycles before the final pass. The
+next block's round 1 issues right behind the last slot, and its round 2 never
+waits for the tail block, whose records are pushed 15 cycles after its last
+slot while its round 1 and decision take at least 23. The latency adds 6 cycles from the push
+to the first slot, the decision or the bi result after the last slot, and 2
+cycles through the results unit. A 64x64 block with two references has T = 64,
+P = 1,179 and A = 1,201.
+
+The bound of a block is A of the block plus P of every block pushed before it
+that has not left, counted in cycles without a stall. A stall is a cycle that
+the environment holds up, and the stalls are listed below with the limit that
+the bound assumes for each.
+
+===========  ========================================================  =================
+Stall        Condition                                                 Assumed limit
+===========  ========================================================  =================
+Output       ``m_axis_tvalid`` is high and ``m_axis_tready`` low       4,096 in a row
+Read grant   A slot waits for a window or current buffer port          4,096 in a row
+CTU open     A block waits at the intake and no CTU is open            262,144 in a row
+Output room  A block waits at the intake for output room               Output's limit
+Input        The input stream transfers a beat                         FIFO depth
+===========  ========================================================  =================
+
+The output room returns as records leave, so its stalls end with those of the
+output. The input FIFO gives writes priority over reads, so every cycle with
+an input transfer is counted. Such a run of transfers ends at the latest when
+the FIFO is full and the input stops. A CTU opens once the fetch engine has loaded
+its current slot and window stripes, which depends on the memory's latency,
+hence the larger limit.
+
+The checker ``rtl/sva/kme_frac_bound_sva.sv`` is bound to ``kme_frac_top`` in
+the top-level and system benches. It asserts the bound for every block and
+each of the three limits, so a run that breaks an assumption fails. The bound
+is not checked while ``job_stop`` is high, because the sequencer then takes no
+new block and the blocks left in the FIFO never leave. The checker's log line
+gives the blocks checked and the least slack of the run.
+
 Synthesis
 =========
 
