@@ -194,3 +194,112 @@ Coverage
 ``make coverage-frac`` builds the unit benches of this block in Verilator and
 measures line and branch coverage of its own RTL files (``rtl/kme_frac_*.v``).
 The shared units keep their figures from ``make coverage``.
+
+Netlist Tests
+=============
+
+The netlist runs and the equivalence check of this block run outside
+continuous integration, by ``make netsim-frac`` and ``make equiv-frac``. They
+take the netlist of ``make synth-frac`` unless ``NETLIST`` or ``ROUTED`` names
+another.
+
+Netlist Simulation
+------------------
+
+``make netsim-frac`` runs the top-level bench (``dv/frac_tb``) on a gate-level
+netlist in the same way as the integer engine's netlist runs (Test Plan,
+section Netlist Tests): kit cell models without timing, the project's RAM
+macro models, four states from unknown values and no random start. Records and
+trailers are checked against the model as in the RTL runs, and the bound
+checkers of ``rtl/sva`` and ``dv/formal`` do not run. The scenarios are listed
+below.
+
+====================  ====================================================
+Scenario              Job
+====================  ====================================================
+netsim_frac_one_ref   One bit-exact 352x288 noise job, 16x16 blocks, one
+                      reference, 8 bits (exact, seed 481)
+netsim_frac_two_ref   One bit-exact 352x288 testsrc2 job, 32x32 blocks, two
+                      references, 8 bits (exact, seed 482)
+====================  ====================================================
+
+In the one-reference job lane 1 evaluates no candidate (Design document,
+section Lanes), and no output may carry an unknown value from it. The checks
+are those of the integer engine on this block's ports. From the first rising
+edge with ``rst_n`` low every valid and ready output (``s_axis_tready`` among
+them) and ``irq`` is known at each falling edge, and so is the payload of
+every valid. The chip enable of each RAM macro is known, and so are its write
+enable and address while it is enabled. Every flop of a register with a reset
+is known at the first read burst, and every flop is known at each trailer
+except those of ``dv/netsim/x_allowed_frac.txt`` and, in the one-reference
+scenario, ``dv/netsim/x_allowed_frac_one.txt``. Both lists hold only registers
+without a reset. The first lets off the second entry of the job queue, which
+a single job never writes. The second lets off the second reference's band
+reader, window FIFO and lane data path, the bi-prediction unit and the
+sequencer's bi record.
+
+Each check was seen to fail a run of the one-reference scenario in which an
+unknown value was forced 20 cycles after reset by a file added to the run by
+hand: on ``s_axis_tready`` (the port check), on the chip enable of the input
+FIFO's macro (the macro check) and on one flop of ``u_regs.irq_enable_reg``
+(the scan at the first read burst). The scan at the trailer failed on 24,534
+flops before the one-reference list was written. These runs used the netlist
+of the RTL before its last changes to the lanes, the record input and the
+results unit.
+
+The figures measured by ``make netsim-frac`` on the netlist of ``make
+synth-frac`` (545,477 cells, 62,226 flops), with the two scenarios run in
+parallel, are listed below. Cycles are counted by the flop checker from the
+start of the run. Wall times include the build and were taken on a heavily
+loaded shared machine.
+
+====================  ======  =========  ===============  ======
+Scenario              Cycles  Wall time  Unknown flops    Result
+                                         at the trailer
+====================  ======  =========  ===============  ======
+netsim_frac_one_ref   54,111  1,076 s    24,396           Pass
+netsim_frac_two_ref   72,335  949 s      1,240            Pass
+====================  ======  =========  ===============  ======
+
+Every unknown flop at the trailers was of a listed register without a reset.
+The routed netlist has not been simulated.
+
+Equivalence Check
+-----------------
+
+``make equiv-frac`` proves the netlist of ``make synth-frac`` equal to the RTL
+in the steps of the integer engine's check, with ten units kept in place.
+Each unit is proved against its RTL module with the parameters that
+kme_frac_top gives it, and the flat netlist is then proved against the
+netlist by units. The settings of the jobs are given in the Tool Set-up
+document, section Equivalence Check. The kme_frac_top unit is proved with the
+unknown values of its reference as don't care, because the top leaves the
+fetch engine's field inputs open and synthesis ties them low. Its reference
+holds no other unknown value.
+
+The figures measured by ``make equiv-frac`` (17 minutes 50 seconds in all,
+units two at a time with one thread each, on a heavily loaded machine) are
+listed below.
+
+=====================  =========  ========  ========
+Step                   Wall time  Compared  Result
+                                  points
+=====================  =========  ========  ========
+Synthesis by units     314 s      \-        Done
+kme_frac_lane          276 s      1,815     Proved
+kme_window             70 s       11,084    Proved
+kme_frac_bi            49 s       48        Proved
+kme_fetch              34 s       2,383     Proved
+kme_frac_seq           29 s       324       Proved
+kme_cur_buf            27 s       6,815     Proved
+kme_frac_results       26 s       134       Proved
+kme_job_ctrl           15 s       1,365     Proved
+kme_frac_regs          12 s       1,284     Proved
+kme_frac_input         6 s        237       Proved
+kme_frac_top           6 s        19,973    Proved
+Flat netlist           465 s      151,135   Proved
+Routed netlist         \-         \-        Not run
+=====================  =========  ========  ========
+
+No routed netlist of this block existed when these figures were taken, so the
+last step has not run.
