@@ -242,10 +242,10 @@ Each check was seen to fail a run of the one-reference scenario in which an
 unknown value was forced 20 cycles after reset by a file added to the run by
 hand: on ``s_axis_tready`` (the port check), on the chip enable of the input
 FIFO's macro (the macro check) and on one flop of ``u_regs.irq_enable_reg``
-(the scan at the first read burst). The scan at the trailer failed on 24,534
-flops before the one-reference list was written. These runs used the netlist
-of the RTL before its last changes to the lanes, the record input and the
-results unit.
+(the scan at the first read burst), each on the netlist of the figures below
+and on that of the RTL before its last changes. The scan at the trailer
+failed on 24,534 flops of the earlier netlist before the one-reference list
+was written.
 
 The figures measured by ``make netsim-frac`` on the netlist of ``make
 synth-frac`` (545,477 cells, 62,226 flops), with the two scenarios run in
