@@ -9,7 +9,7 @@ cover
 prove: mode prove
 prove: depth 32
 cover: mode cover
-cover: depth 50
+cover: depth 40
 
 [engines]
 smtbmc bitwuzla

@@ -344,7 +344,7 @@ module fv_frac_seq_records (
   // ---------------------------------------------------------------------------
   c_bi_record: cover property (@(posedge clk) check && rec_valid && rec_bi);
 
-  c_second_bi: cover property (@(posedge clk) check && rec_valid && rec_bi && out_reg == 3'd1);
+  c_tail_overlap: cover property (@(posedge clk) check && prm_two_ref && tail && issuing && cb_rd_valid);
 
   c_one_ref: cover property (@(posedge clk) check && rec_valid && !prm_two_ref);
 
