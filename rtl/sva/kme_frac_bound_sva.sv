@@ -115,24 +115,52 @@ module kme_frac_bound_sva (
   int       out_records;
   longint   owed;
 
+  // Blocks leave in order, so a late block is caught once it is the oldest.
+  // A job that stops leaves its FIFO's blocks behind until the next frame
+  // start, so the bound rests from job_stop to job_clear. The oldest block's
+  // slack is taken before the queue moves, into a register that the
+  // assertion reads.
+  logic     stopped_reg;
+  logic     late_reg;
+  longint   used_reg;
+  longint   checked = 0;
+  longint   least_slack = -1;
+
   wire record_out = m_axis_tvalid && m_axis_tready && !m_axis_tlast;
 
   always @(posedge clk) begin
     int     t;
     longint period;
     longint owed_next;
+    longint used;
+    longint slack;
+
+    // Slack of the oldest block
+    late_reg <= 1'b0;
+    if (rst_n && !job_clear && !job_stop && !stopped_reg && pending.size() != 0) begin
+      used  = (cycle - pending[0].start) - (stalls - pending[0].start_stalls);
+      slack = pending[0].budget - used;
+      late_reg <= slack < 0;
+      used_reg <= used;
+      if (least_slack < 0 || slack < least_slack) least_slack <= slack;
+    end
+
+    // Queue of blocks
     if (!rst_n || job_clear) begin
       pending.delete();
       in_records  <= 0;
       out_records <= 0;
       owed        <= 0;
+      stopped_reg <= 1'b0;
     end else begin
+      if (job_stop) stopped_reg <= 1'b1;
       owed_next = owed;
       if (record_out && pending.size() != 0) begin
         if (out_records == (two_ref ? 2 : 0)) begin
           owed_next = owed_next - pending[0].period;
           pending.pop_front();
           out_records <= 0;
+          if (!job_stop && !stopped_reg) checked <= checked + 1;
         end else begin
           out_records <= out_records + 1;
         end
@@ -154,37 +182,6 @@ module kme_frac_bound_sva (
         end
       end
       owed <= owed_next;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Completion bound of the oldest block, in cycles without a stall
-  // ---------------------------------------------------------------------------
-  // Blocks leave in order, so a late block is caught once it is the oldest.
-  // A job that stops leaves its FIFO's blocks behind until the next frame
-  // start, so the bound rests from job_stop to job_clear. The slack is taken
-  // at each clock edge into a register, which the assertion reads.
-  logic   stopped_reg;
-  logic   late_reg;
-  longint used_reg;
-  longint checked = 0;
-  longint least_slack = -1;
-
-  always @(posedge clk) begin
-    longint used;
-    longint slack;
-    late_reg <= 1'b0;
-    if (!rst_n || job_clear) begin
-      stopped_reg <= 1'b0;
-    end else if (job_stop) begin
-      stopped_reg <= 1'b1;
-    end else if (!stopped_reg && pending.size() != 0) begin
-      used  = (cycle - pending[0].start) - (stalls - pending[0].start_stalls);
-      slack = pending[0].budget - used;
-      late_reg <= slack < 0;
-      used_reg <= used;
-      if (least_slack < 0 || slack < least_slack) least_slack <= slack;
-      if (record_out && out_records == (two_ref ? 2 : 0)) checked <= checked + 1;
     end
   end
 
