@@ -110,23 +110,27 @@ module kme_frac_bound_sva (
     longint period;
   } pending_t;
 
-  pending_t pending[$];
-  int       in_records;
-  int       out_records;
-  longint   owed;
+  typedef pending_t pending_queue_t[$];
+
+  // Blocks not yet left, oldest first
+  pending_queue_t pending;
+
+  int             in_records;
+  int             out_records;
+  longint         owed;
 
   // Blocks leave in order, so a late block is caught once it is the oldest.
   // A job that stops leaves its FIFO's blocks behind until the next frame
   // start, so the bound rests from job_stop to job_clear. The oldest block's
   // slack is taken before the queue moves, into a register that the
   // assertion reads.
-  logic     stopped_reg;
-  logic     late_reg;
-  longint   used_reg;
-  longint   checked = 0;
-  longint   least_slack = -1;
+  logic           stopped_reg;
+  logic           late_reg;
+  longint         used_reg;
+  longint         checked = 0;
+  longint         least_slack = -1;
 
-  wire record_out = m_axis_tvalid && m_axis_tready && !m_axis_tlast;
+  wire            record_out = m_axis_tvalid && m_axis_tready && !m_axis_tlast;
 
   always @(posedge clk) begin
     int     t;
@@ -169,13 +173,11 @@ module kme_frac_bound_sva (
         if (!two_ref || in_records == 1) begin
           t = tiles(int'(s_axis_tdata[43:32]), int'(s_axis_tdata[55:44]));
           period = two_ref ? 18 * t + PERIOD_TWO : 17 * t + PERIOD_ONE;
-          pending.push_back('{
-              start: cycle,
-              start_stalls: stalls,
+          pending.push_back(
+              '{start: cycle, start_stalls: stalls,
               budget: owed_next + (two_ref ? 18 * t + ALONE_TWO : 17 * t + ALONE_ONE),
-              period: period
-          });
-          owed_next  = owed_next + period;
+              period: period});
+          owed_next = owed_next + period;
           in_records <= 0;
         end else begin
           in_records <= in_records + 1;
@@ -185,7 +187,8 @@ module kme_frac_bound_sva (
     end
   end
 
-  final $display("completion bound: %0d blocks checked, least slack %0d cycles", checked, least_slack);
+  final
+    $display("completion bound: %0d blocks checked, least slack %0d cycles", checked, least_slack);
 
   a_block_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) !late_reg)
