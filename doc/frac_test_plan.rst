@@ -156,30 +156,104 @@ the reset and the next ``job_clear``.
 Formal Proofs
 =============
 
-``make formal`` runs three proofs of this block beside the integer engine's,
-each by k-induction at full size with SymbiYosys, each with a planted fault
-that its proof must find. The same properties run as concurrent assertions in
-the unit benches.
+``make formal`` runs five proofs of this block beside the integer engine's
+with SymbiYosys and bitwuzla. Each is proved by k-induction at full size, each
+has a cover task that must reach its main event, and each has a planted fault
+(its folder's ``fault.txt``), applied to a copy of the RTL, that its proof
+must find. An induction that fails, a cover that is not reached and a fault
+that is missed all fail the target. Every property is written again as a
+concurrent assertion in a checker beside the proof (``<proof>_sva.sv``), which
+the benches named below bind.
 
-================  =================  ===================================================
-Proof             Unit               Property
-================  =================  ===================================================
-frac_records      kme_frac_results   Records leave in push order, none lost or
-                                     duplicated, under any backpressure, the trailer
-                                     only after every record (induction length 2)
-frac_window       kme_frac_seq       Every window read lies in its CTU's words and rows
-                                     and uses only its words, only after the CTU is
-                                     open, and releases follow the CTU's last read
-                                     (induction length 3)
-frac_input_fifo   kme_frac_input     Records that pass their checks reach the block
+The proofs and their properties are listed below.
+
+================  =================  ===================================================  ===================
+Proof             Unit               Property                                             Checker runs in
+================  =================  ===================================================  ===================
+frac_input_fifo   kme_frac_input     Records that pass their checks reach the block       unit_frac_input
                                      register in order, none lost or duplicated, at
                                      most 128 held, TREADY low outside a running job
-                                     (induction length 3)
-================  =================  ===================================================
+frac_seq_records  kme_frac_seq       Each block taken gives, in order, the uni record of  unit_frac_seq,
+                                     reference 0, that of reference 1 and the bi record   frac_top, sys_top
+                                     (the last two with two references only), each with
+                                     the block's position and flags, none lost or
+                                     duplicated, and the sequencer is idle only once
+                                     every block taken has pushed its records
+frac_bi_pair      kme_frac_lane x2,  Both lanes hand over the final tile of the same      frac_top, sys_top
+                  kme_frac_bi        slot in the same cycle, IL + 1 cycles after the
+                                     slot, with the slot's frame flags and row mask, and
+                                     the bi unit gives one result per final pass, summed
+                                     over exactly the pass's tiles, with the vector cost
+                                     taken at its last tile
+frac_records      kme_frac_results   Records leave in push order, none lost or            unit_frac_results
+                                     duplicated, under any backpressure, the trailer
+                                     only after every record
+frac_window       kme_frac_seq       Every window read lies in its CTU's words and rows   unit_frac_seq
+                                     and uses only its words, only after the CTU is
+                                     open, and releases follow the CTU's last read
+================  =================  ===================================================  ===================
 
-The window proof reaches no release within its cover depth, because the first
-CTU needs at least 1,088 slots, so the release path is covered by the proof
-and the simulation checks only.
+Together the first four follow a record from the input FIFO to the output
+stream: the input proof up to the block register, the sequencer proof from
+the block register to the record pushes, the pair proof for the bi record's
+tiles and the results proof from the pushes to the stream.
+
+The depth of each proof, its planted fault and the time of each task in
+``make formal`` are listed below. The proof depth is that of the base case,
+from reset, and the induction length is the number of steps that the
+induction needed. The cover depth is the bound of the cover search.
+
+================  =====  =========  =====  ==========================================  ========================
+Proof             Depth  Induction  Cover  Planted fault (found by)                    Time: proof, cover,
+                                                                                       fault
+================  =====  =========  =====  ==========================================  ========================
+frac_input_fifo   12     3          16     A record bypasses the RAM while an older     16 s, 7 s, 13 s
+                                           one is still read from it (a_counts)
+frac_seq_records  32     4          40     A quarter decision leaves a reference 1      30 s, 176 s, 174 s
+                                           record behind with one reference
+                                           (a_one_ref)
+frac_bi_pair      14     11         24     The final pass's last flag leaves the lane   31 s, 7 s, 11 s
+                                           one stage ahead of its tile (a_fin_frame)
+frac_records      6      2          30     A record leaves the FIFO while the beat      11 s, 6 s, 4 s
+                                           ahead still waits (a_held_level)
+frac_window       5      3          32     A CTU opens while the guard's mid still      21 s, 120 s, 2 s
+                                           equals its last word (a_open_intake)
+================  =====  =========  =====  ==========================================  ========================
+
+The proofs rest on the abstractions and assumptions below. Each assumption is
+asserted in every run of the benches that bind its checker.
+
+- The window and sequencer record proofs leave the tile grid of every block
+  free (the geometry's last tile column and row are cut points), so a block
+  of one tile can close a CTU within the cover depth. Every grid that the
+  geometry forms is one of the free values, so both proofs hold for the
+  sequencer as it is. The first CTU otherwise needs at least 1,088 slots, and
+  the window proof's cover reached no release. Its covers now reach a release
+  with both guard releases (step 30), a row release (step 27) and a read of
+  the next CTU after a release (step 28).
+- The sequencer record proof takes the decisions as free inputs. It assumes
+  that the bi unit reports once for each final pass, after the pass's last
+  slot reaches the lanes, which the pair proof shows, and that
+  ``job_clear`` comes only while the sequencer is idle, which job control
+  keeps. ``frac_seq_records_sva.sv`` asserts both in every run.
+- The pair proof replaces the interpolator and the SATD unit with stand-ins
+  (``frac_bi_pair_stubs.sv``) that keep the units' valid pipelines and
+  latencies, which the units' own checkers assert in every run. The stand-in
+  interpolator passes a slot number carried in the region, and the stand-in
+  SATD unit gives 1 for each tile. It assumes that a final slot without
+  ``ln_first`` comes only inside a final pass, which ``kme_frac_bi_sva.sv``
+  asserts at the bi unit's input.
+
+Completion Bound
+================
+
+The completion bound of the design document is checked in every run of the
+top-level and system benches by ``rtl/sva/kme_frac_bound_sva.sv``, with its
+three environment limits. The checker's log line gives the blocks checked and
+the least slack. In the top-level and system rows of ``make test-frac`` the
+checkers saw 82,256 and 26,333 blocks, with a least slack of 2 and 1 cycles.
+In frac_codes_a the least slack fell on the first block of a job, which finds
+the engine empty and whose latency A counts every stage of its path.
 
 Mutants
 =======
