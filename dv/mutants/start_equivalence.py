@@ -10,8 +10,11 @@ one arbitrary state, which is the same state, and rst_n is held low in the
 first cycle. Every register outside the differing set is then kept once and
 fed by the tree's next value, and the proof asserts on every cycle that the
 copy computes the same next value for it. The differing set (the mutated
-register and those named by --differ) is kept twice. Every output must match,
-or match while PREFIX_valid is high for an output named PREFIX_* (--qualify).
+register and those named by --differ, where a name may hold a wildcard) is
+kept twice, and a register given as REGISTER:GUARD must match while the
+one-bit register GUARD is high. Every
+output must match, or match while PREFIX_valid is high for an output named
+PREFIX_* (--qualify).
 
 RAM macros are cut at their pins. Their read data is one free input that both
 copies share, which is sound only while both copies drive the macro alike, so
@@ -20,9 +23,10 @@ with ce_in and wd_in with a write.
 
 --hold INPUT:EVENT assumes INPUT low from reset until the first cycle in
 which EVENT is high (ctu_valid:job_clear says that no CTU comes before the
-first job starts).
+first job starts). A reset closes INPUT again.
 """
 import argparse
+import concurrent.futures
 import json
 import os
 import re
@@ -39,11 +43,13 @@ read_verilog -I {include} {sources}
 hierarchy -top {module}
 proc
 flatten
-memory -nomap
+memory -nomap -nordff
 memory_map
+{marks}
 opt_clean -purge
 write_json {name}_ports.json
 dffunmap
+{finds}
 expose -evert-dff
 opt_clean -purge
 expose -evert t:fakeram7_*
@@ -102,6 +108,9 @@ def run_yosys(script, name, work):
         sys.exit(f'{name}: yosys failed, see {name}.log')
 
 
+FLIP_FLOP = re.compile(r'\s*cell \$(_?(a?l?s?dff|DFF|SDFF|ALDFF|DLATCH|SR)\w*|ff|dlatch\w*|sr|anyinit) ')
+
+
 def raw_ports(path, module):
     """Ports of the flattened module as written in RTLIL, by name."""
     ports, inside = {}, False
@@ -110,10 +119,20 @@ def raw_ports(path, module):
             inside = line.split()[1].lstrip('\\') == module
         if not inside:
             continue
+        # A flip-flop left in a copy would start apart from its twin
+        if FLIP_FLOP.match(line):
+            sys.exit(f'{path}: {line.split()[2]} was not turned into ports')
         match = re.match(r'\s*wire (?:width (\d+) )?(input|output|inout) \d+ (\S+)$', line)
         if match:
             ports[match.group(3)] = (match.group(2), int(match.group(1) or 1))
     return ports
+
+
+def named_registers(args):
+    names = [args.register]
+    for option in args.differ:
+        names += [part for part in option.split(':') if part]
+    return list(dict.fromkeys(names))
 
 
 def prepare(root, name, args):
@@ -122,9 +141,27 @@ def prepare(root, name, args):
     _, frac_sources = file_list('rtl/kme_frac.f', root)
     sources += [path for path in frac_sources if path not in sources]
     _, macros = file_list('rtl/kme_macros.f', root)
+
+    # A register's flip-flop is found by its cell, because cleaning may name
+    # the flip-flop's output after another wire of the same net.
+    registers = named_registers(args)
+    marks, finds = [], []
+    for index, register in enumerate(registers):
+        marks.append(f'select -set register_{index} w:{register} w:*.{register} %u '
+                     f'%ci1:+[Q] c:* %i')
+        finds.append(f'tee -q -o {name}_register_{index}.txt '
+                     f'select -list @register_{index} %co1:+[Q] w:* %i')
     run_yosys(FLATTEN.format(macros=' '.join(macros), include=includes[0],
-                             sources=' '.join(sources), module=args.module, name=name),
+                             sources=' '.join(sources), module=args.module, name=name,
+                             marks='\n'.join(marks), finds='\n'.join(finds)),
               f'{name}_flatten', args.work)
+    found = {}
+    for index, register in enumerate(registers):
+        wires = [line.strip().split('/', 1)[1].lstrip('\\') for line in
+                 open(os.path.join(args.work, f'{name}_register_{index}.txt')) if '/' in line]
+        if not wires or (len(wires) > 1 and '*' not in register):
+            sys.exit(f'{name}: register {register} is {len(wires)} flip-flop outputs')
+        found[register] = sorted(wires)
 
     flat = json.load(open(os.path.join(args.work, f'{name}_ports.json')))['modules'][args.module]
     original = {port: (info['direction'], len(info['bits'])) for port, info in flat['ports'].items()}
@@ -156,7 +193,10 @@ def prepare(root, name, args):
     for macro, parts in pins.items():
         if set(parts) != set(MACRO_PINS):
             sys.exit(f'{name}: macro {macro} lacks a pin')
-    return original, states, pins
+    for register, bases in found.items():
+        if any(base not in states for base in bases):
+            sys.exit(f'{name}: register {register} was not turned into ports')
+    return original, states, pins, found
 
 
 def finish(name, args, original, states, pins):
@@ -175,7 +215,7 @@ def finish(name, args, original, states, pins):
 # -----------------------------------------------------------------------------
 # Check module
 # -----------------------------------------------------------------------------
-def write_check(original, states, pins, args, path):
+def write_check(original, states, pins, found, args, path):
     def width(bits):
         return f'[{bits - 1}:0] ' if bits > 1 else ''
 
@@ -184,12 +224,18 @@ def write_check(original, states, pins, args, path):
     if 'rst_n' not in inputs or 'clk' not in inputs:
         sys.exit('module has no clk and rst_n inputs')
     names = sorted(states)
-    differ = set()
-    for register in [args.register] + args.differ:
-        found = [base for base in names if base == register or base.endswith('.' + register)]
-        if len(found) != 1:
-            sys.exit(f'register {register} matches {len(found)} flip-flops')
-        differ.add(found[0])
+    differ = {found[args.register][0]: None}
+    for option in args.differ:
+        pattern, _, guard = option.partition(':')
+        if guard and len(found[guard]) != 1:
+            sys.exit(f'guard {guard} is not one register')
+        guard = found[guard][0] if guard else None
+        for base in found[pattern]:
+            if base != guard:
+                differ[base] = guard
+    for guard in differ.values():
+        if guard is not None and (guard in differ or states[guard]['q'][2] != 1):
+            sys.exit(f'guard {guard} is not a one-bit register kept once')
     held = [hold.split(':') for hold in args.hold]
     for hold in held:
         if len(hold) != 2 or hold[0] not in inputs or hold[1] not in inputs:
@@ -208,7 +254,8 @@ def write_check(original, states, pins, args, path):
     lines.append("  always @(posedge clk) started <= 1'b1;")
     for port, event in held:
         lines.append(f"  reg {port}_open = 1'b0;")
-        lines.append(f'  always @(posedge clk) if ({event}) {port}_open <= 1\'b1;')
+        lines.append(f'  always @(posedge clk) if (!rst_n) {port}_open <= 1\'b0;')
+        lines.append(f'    else if ({event}) {port}_open <= 1\'b1;')
         lines.append(f'  wire {width(original[port][1])}{port} = {port}_open ? {port}_in : '
                      f"{original[port][1]}'d0;")
     lines.append('  always @* if (!started) assume (!rst_n);')
@@ -225,6 +272,9 @@ def write_check(original, states, pins, args, path):
             lines.append(f'  always @(posedge clk) gate_state_{index} <= gate_next_{index};')
             lines.append(f'  always @* if (!started) assume (gold_state_{index} == '
                          f'gate_state_{index});')
+            if differ[base] is not None:
+                lines.append(f'  always @* if (state_{names.index(differ[base])}) '
+                             f'assert (gold_state_{index} == gate_state_{index});')
         else:
             lines.append(f'  reg {bits}state_{index};')
             lines.append(f'  always @(posedge clk) state_{index} <= gold_next_{index};')
@@ -274,6 +324,11 @@ def write_check(original, states, pins, args, path):
     lines.append('  end')
     lines.append('endmodule')
     open(path, 'w').write('\n'.join(lines) + '\n')
+    with open(os.path.join(os.path.dirname(path), 'states.txt'), 'w') as handle:
+        for index, base in enumerate(names):
+            kept = 'twice' if base in differ else 'once'
+            guard = f' while {differ[base]}' if differ.get(base) else ''
+            handle.write(f'state_{index:<5d} {kept:5s} {base}{guard}\n')
     return sorted(differ)
 
 
@@ -283,7 +338,9 @@ def main():
     parser.add_argument('--gate', required=True, help='root of the mutated copy')
     parser.add_argument('--module', required=True)
     parser.add_argument('--register', required=True, help='register on the mutated line')
-    parser.add_argument('--differ', nargs='*', default=[], help='further registers kept twice')
+    parser.add_argument('--differ', nargs='*', default=[],
+                        help='REGISTER[:GUARD], kept twice and equal while GUARD is high, '
+                             'where REGISTER may hold a wildcard')
     parser.add_argument('--qualify', nargs='*', default=[], help='output prefixes read with _valid')
     parser.add_argument('--hold', nargs='*', default=[], help='INPUT:EVENT, INPUT low until EVENT')
     parser.add_argument('--work', required=True)
@@ -291,17 +348,18 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.work, exist_ok=True)
 
-    sides = {}
-    for name, root in (('gold', args.gold), ('gate', args.gate)):
-        sides[name] = prepare(os.path.abspath(root), name, args)
-    shapes = [(original, {base: parts['q'][2] for base, parts in states.items()}, sorted(pins))
-              for original, states, pins in sides.values()]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
+        futures = {name: pool.submit(prepare, os.path.abspath(root), name, args)
+                   for name, root in (('gold', args.gold), ('gate', args.gate))}
+        sides = {name: future.result() for name, future in futures.items()}
+    shapes = [(original, {base: parts['q'][2] for base, parts in states.items()}, sorted(pins), found)
+              for original, states, pins, found in sides.values()]
     if shapes[0] != shapes[1]:
-        sys.exit('the two copies differ in ports, flip-flops or macros')
+        sys.exit('the two copies differ in ports, flip-flops, macros or named registers')
     for name in ('gold', 'gate'):
-        finish(name, args, *sides[name])
-    original, states, pins = sides['gold']
-    differ = write_check(original, states, pins, args, os.path.join(args.work, 'check.sv'))
+        finish(name, args, *sides[name][:3])
+    differ = write_check(*sides['gold'], args, os.path.join(args.work, 'check.sv'))
+    _, states, pins, _ = sides['gold']
     open(os.path.join(args.work, 'start.sby'), 'w').write(SBY)
     print(f'{len(states)} flip-flops, {sum(s["q"][2] for s in states.values())} bits, '
           f'{len(pins)} macros, kept twice: {", ".join(differ)}', flush=True)
