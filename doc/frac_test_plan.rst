@@ -163,7 +163,11 @@ Mutants
 
 Rows 97 to 126 of the mutant table are this block's, drawn once with shuf
 across its units, 15 in control logic and 15 in the datapath. They join
-``make mutants`` with the units' own tests.
+``make mutants`` with the units' own tests. Rows 103 and 122 change reset
+values of the record input that frame start reloads before the input opens,
+so no test can see them, and ``make mutants-proofs`` proves each equivalent
+instead from a start state shared by both copies (dv/mutants/README.rst,
+section Tests and Proofs).
 
 Coverage
 ========
