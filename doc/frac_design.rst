@@ -182,7 +182,7 @@ output entries, takes a block's records from it when the block starts, and
 adds one for each ``rec_free`` pulse, which the results unit gives as a record
 leaves on the stream. The count starts at ``KME_FRAC_OUT_DEPTH``. The results
 unit accepts a trailer command once its FIFO is empty, sends the trailer beat
-and pulses ``trl_sent``.
+and pulses ``trl_sent`` when the stream takes it. ``trl_sent`` is low in reset.
 
 Record Input
 ============
@@ -314,9 +314,12 @@ block row of the CTU, then to the next CTU, then to the next CTU row, and a
 block is expected only when its top-left sample lies inside the picture. Every
 step is a 13-bit addition and comparison on registered values.
 
-``s_axis_tready`` is a register, gated only by ``job_stop`` and the reset. It
-is set in the cycle after ``job_clear`` and cleared in the cycle after a
-failing beat or a trailer with the job's tag. It is also cleared when the
+``s_axis_tready`` is a register, gated by ``job_stop``, ``job_clear`` and the
+reset. It is low in the ``job_clear`` cycle, because the clear would drop a
+beat taken then, so a beat offered in that cycle stays on the stream and the
+new job takes it in the next cycle. It is set in the cycle after
+``job_clear`` and cleared in the cycle after a failing beat or a trailer with
+the job's tag. It is also cleared when the
 occupancy, which counts every record taken and not yet handed to the
 sequencer, reaches ``KME_FRAC_IN_DEPTH``. It never depends on the TVALID or
 TDATA of its own cycle, so a withdrawn beat has no effect. The beat index of
@@ -334,6 +337,11 @@ halves and reference 1 into the high halves, and raises ``blk_valid`` once
 every reference of the block is present. In an input burst longer than the
 prefetch stage and the block register, the next blocks wait for an idle input
 cycle, at worst about 128 cycles once when the FIFO fills and stops the input.
+With records back to back at 8x8 and two references the FIFO stays full and
+the sequencer never waits on the input, and bursts of 128 beats into an empty
+FIFO after pauses of 3,000 cycles make it wait for 33 cycles in a job of 240
+CTUs (make test-frac, rows frac_perf_b8_input_wait and
+frac_burst_b8_input_wait).
 ``job_clear`` empties the write stage, the memory pointers, the prefetch
 stage, the block register and the occupancy.
 
@@ -381,7 +389,8 @@ the planned 20. ``fin_*`` follow a final slot by IL + 1 cycles. The first slot
 of candidate 0 outside the final pass opens a block and clears the best point.
 Final-pass slots bypass the lane's SATD and never change the best point. When
 no candidate of a block is evaluated, as in lane 1 with one reference, the
-decision fields are undefined and the sequencer ignores them.
+decision fields hold their last value and the sequencer ignores them. The
+best point registers are reset, so these fields are never unknown.
 
 Bi-prediction
 =============
@@ -395,6 +404,65 @@ SATD to the block sum and, at the last tile, the bi vector cost sampled with
 that tile. The result follows the last tile by ``KME_FRAC_SATD_LAT`` + 2
 cycles. No state outlives a block, so frame start needs no action in this
 unit.
+
+Completion Bound
+================
+
+Every block leaves within a bound counted from the cycle in which its last
+input record enters the input FIFO to the cycle in which the stream takes its
+last record beat. Records leave in block order, so the bound of a block
+includes the blocks pushed before it that have not yet left.
+
+A block of T tiles holds the issue for a period P, and a block that finds the
+engine empty needs a latency A from its push to its last beat. Both are listed
+below in cycles.
+
+==========  ==========  ==========
+References  Period P    Latency A
+==========  ==========  ==========
+1           17T + 14    17T + 34
+2           18T + 27    18T + 49
+==========  ==========  ==========
+
+The period holds one slot per cycle for 17 slots a tile (18 with the final
+pass), 14 idle cycles from the last slot of round 1 to the first slot of round
+2 (the read latency of 3, the lane's 9, the decision register and the change
+of round) and, with two references, 13 idle cycles before the final pass. The
+next block's round 1 issues right behind the last slot, and its round 2 never
+waits for the tail block, whose records are pushed 15 cycles after its last
+slot while its round 1 and decision take at least 23. The latency adds 6 cycles from the push
+to the first slot, the decision or the bi result after the last slot, and 2
+cycles through the results unit. A 64x64 block with two references has T = 64,
+P = 1,179 and A = 1,201.
+
+The bound of a block is A of the block plus P of every block pushed before it
+that has not left, counted in cycles without a stall. A stall is a cycle that
+the environment holds up, and the stalls are listed below with the limit that
+the bound assumes for each.
+
+===========  ========================================================  =================
+Stall        Condition                                                 Assumed limit
+===========  ========================================================  =================
+Output       ``m_axis_tvalid`` is high and ``m_axis_tready`` low       4,096 in a row
+Read grant   A slot waits for a window or current buffer port          4,096 in a row
+CTU open     A block waits at the intake and no CTU is open            262,144 in a row
+Output room  A block waits at the intake for output room               Output's limit
+Input        The input stream transfers a beat                         FIFO depth
+===========  ========================================================  =================
+
+The output room returns as records leave, so its stalls end with those of the
+output. The input FIFO gives writes priority over reads, so every cycle with
+an input transfer is counted. Such a run of transfers ends at the latest when
+the FIFO is full and the input stops. A CTU opens once the fetch engine has loaded
+its current slot and window stripes, which depends on the memory's latency,
+hence the larger limit.
+
+The checker ``rtl/sva/kme_frac_bound_sva.sv`` is bound to ``kme_frac_top`` in
+the top-level and system benches. It asserts the bound for every block and
+each of the three limits, so a run that breaks an assumption fails. The bound
+is not checked while ``job_stop`` is high, because the sequencer then takes no
+new block and the blocks left in the FIFO never leave. The checker's log line
+gives the blocks checked and the least slack of the run.
 
 Synthesis
 =========
