@@ -21,6 +21,12 @@ copies share, which is sound only while both copies drive the macro alike, so
 the proof also asserts that ce_in matches, and that we_in and addr_in match
 with ce_in and wd_in with a write.
 
+A register named by --free is replaced by one free input of both copies and
+has no next value. The script refuses it unless no register kept twice can
+reach its next value within the cycle, so that both copies would compute
+that value alike and the free input covers it. It drops the datapath state
+that makes the model too large for the engine.
+
 --hold INPUT:EVENT assumes INPUT low from reset until the first cycle in
 which EVENT is high (ctu_valid:job_clear says that no CTU comes before the
 first job starts). A reset closes INPUT again.
@@ -129,10 +135,30 @@ def raw_ports(path, module):
 
 
 def named_registers(args):
-    names = [args.register]
+    names = [args.register] + args.free
     for option in args.differ:
         names += [part for part in option.split(':') if part]
     return list(dict.fromkeys(names))
+
+
+def roles(states, found, args):
+    """Registers kept twice with their guards, and registers left free."""
+    differ = {found[args.register][0]: None}
+    for option in args.differ:
+        pattern, _, guard = option.partition(':')
+        if guard and len(found[guard]) != 1:
+            sys.exit(f'guard {guard} is not one register')
+        guard = found[guard][0] if guard else None
+        for base in found[pattern]:
+            if base != guard:
+                differ[base] = guard
+    free = {base for pattern in args.free for base in found[pattern]}
+    for guard in differ.values():
+        if guard is not None and (guard in differ or guard in free or states[guard]['q'][2] != 1):
+            sys.exit(f'guard {guard} is not a one-bit register kept once')
+    if free & set(differ):
+        sys.exit('a register is both kept twice and left free')
+    return differ, free
 
 
 def prepare(root, name, args):
@@ -199,15 +225,26 @@ def prepare(root, name, args):
     return original, states, pins, found
 
 
-def finish(name, args, original, states, pins):
+def finish(name, args, states, pins, differ, free):
     """Rename the state and macro ports in a fixed order shared by both copies."""
+    names = sorted(states)
     renames = []
-    for index, base in enumerate(sorted(states)):
+    for index, base in enumerate(names):
         for suffix in ('q', 'd', 'c'):
             renames.append(f'rename {states[base][suffix][0]} state_{index}_{suffix}')
     for index, macro in enumerate(sorted(pins)):
         for pin in MACRO_PINS:
             renames.append(f'rename {pins[macro][pin][0]} macro_{index}_{pin}')
+
+    # A free register's next value must not see a register kept twice within
+    # the cycle, so that both copies compute it alike.
+    if free:
+        def union(wires):
+            return ' '.join(wires[:1] + [f'{wire} %u' for wire in wires[1:]])
+
+        sources = union([f'w:state_{names.index(base)}_q' for base in sorted(differ)])
+        targets = union([f'w:state_{names.index(base)}_d' for base in sorted(free)])
+        renames.append(f'select -assert-none {sources} %co* {targets} %i')
     run_yosys(RENAME.format(name=name, module=args.module, renames='\n'.join(renames)),
               f'{name}_rename', args.work)
 
@@ -224,18 +261,7 @@ def write_check(original, states, pins, found, args, path):
     if 'rst_n' not in inputs or 'clk' not in inputs:
         sys.exit('module has no clk and rst_n inputs')
     names = sorted(states)
-    differ = {found[args.register][0]: None}
-    for option in args.differ:
-        pattern, _, guard = option.partition(':')
-        if guard and len(found[guard]) != 1:
-            sys.exit(f'guard {guard} is not one register')
-        guard = found[guard][0] if guard else None
-        for base in found[pattern]:
-            if base != guard:
-                differ[base] = guard
-    for guard in differ.values():
-        if guard is not None and (guard in differ or states[guard]['q'][2] != 1):
-            sys.exit(f'guard {guard} is not a one-bit register kept once')
+    differ, free = roles(states, found, args)
     held = [hold.split(':') for hold in args.hold]
     for hold in held:
         if len(hold) != 2 or hold[0] not in inputs or hold[1] not in inputs:
@@ -244,6 +270,9 @@ def write_check(original, states, pins, found, args, path):
     lines = ['module start_check (']
     ports = [f'    input wire {width(original[port][1])}{port}_in' if port in dict(held)
              else f'    input wire {width(original[port][1])}{port}' for port in inputs]
+    for index, base in enumerate(names):
+        if base in free:
+            ports.append(f'    input wire {width(states[base]["q"][2])}free_{index}')
     for index, macro in enumerate(sorted(pins)):
         ports.append(f'    input wire {width(pins[macro]["rd_out"][1])}macro_{index}_rd_out')
     lines.append(',\n'.join(ports))
@@ -260,9 +289,12 @@ def write_check(original, states, pins, found, args, path):
                      f"{original[port][1]}'d0;")
     lines.append('  always @* if (!started) assume (!rst_n);')
 
-    # State kept once, and the differing set kept twice from one start
+    # State kept once, the differing set kept twice from one start, and free
+    # state as one input of both copies
     for index, base in enumerate(names):
         bits = width(states[base]['q'][2])
+        if base in free:
+            continue
         lines.append(f'  wire {bits}gold_next_{index};')
         lines.append(f'  wire {bits}gate_next_{index};')
         if base in differ:
@@ -293,6 +325,11 @@ def write_check(original, states, pins, found, args, path):
         connections = [f'      .{port}({port})' for port in inputs]
         connections += [f'      .{port}({side}_{port})' for port in outputs]
         for index, base in enumerate(names):
+            if base in free:
+                connections.append(f'      .state_{index}_q(free_{index})')
+                connections.append(f'      .state_{index}_d()')
+                connections.append(f'      .state_{index}_c()')
+                continue
             current = f'{side}_state_{index}' if base in differ else f'state_{index}'
             connections.append(f'      .state_{index}_q({current})')
             connections.append(f'      .state_{index}_d({side}_next_{index})')
@@ -326,7 +363,7 @@ def write_check(original, states, pins, found, args, path):
     open(path, 'w').write('\n'.join(lines) + '\n')
     with open(os.path.join(os.path.dirname(path), 'states.txt'), 'w') as handle:
         for index, base in enumerate(names):
-            kept = 'twice' if base in differ else 'once'
+            kept = 'twice' if base in differ else 'free' if base in free else 'once'
             guard = f' while {differ[base]}' if differ.get(base) else ''
             handle.write(f'state_{index:<5d} {kept:5s} {base}{guard}\n')
     return sorted(differ)
@@ -341,6 +378,8 @@ def main():
     parser.add_argument('--differ', nargs='*', default=[],
                         help='REGISTER[:GUARD], kept twice and equal while GUARD is high, '
                              'where REGISTER may hold a wildcard')
+    parser.add_argument('--free', nargs='*', default=[],
+                        help='registers replaced by one free input of both copies')
     parser.add_argument('--qualify', nargs='*', default=[], help='output prefixes read with _valid')
     parser.add_argument('--hold', nargs='*', default=[], help='INPUT:EVENT, INPUT low until EVENT')
     parser.add_argument('--work', required=True)
@@ -356,10 +395,11 @@ def main():
               for original, states, pins, found in sides.values()]
     if shapes[0] != shapes[1]:
         sys.exit('the two copies differ in ports, flip-flops, macros or named registers')
+    _, states, pins, found = sides['gold']
+    differ, free = roles(states, found, args)
     for name in ('gold', 'gate'):
-        finish(name, args, *sides[name][:3])
+        finish(name, args, states, pins, differ, free)
     differ = write_check(*sides['gold'], args, os.path.join(args.work, 'check.sv'))
-    _, states, pins, _ = sides['gold']
     open(os.path.join(args.work, 'start.sby'), 'w').write(SBY)
     print(f'{len(states)} flip-flops, {sum(s["q"][2] for s in states.values())} bits, '
           f'{len(pins)} macros, kept twice: {", ".join(differ)}', flush=True)
