@@ -375,13 +375,15 @@ def main():
     parser.add_argument('--gate', required=True, help='root of the mutated copy')
     parser.add_argument('--module', required=True)
     parser.add_argument('--register', required=True, help='register on the mutated line')
-    parser.add_argument('--differ', nargs='*', default=[],
+    parser.add_argument('--differ', nargs='+', action='extend', default=[],
                         help='REGISTER[:GUARD], kept twice and equal while GUARD is high, '
                              'where REGISTER may hold a wildcard')
-    parser.add_argument('--free', nargs='*', default=[],
+    parser.add_argument('--free', nargs='+', action='extend', default=[],
                         help='registers replaced by one free input of both copies')
-    parser.add_argument('--qualify', nargs='*', default=[], help='output prefixes read with _valid')
-    parser.add_argument('--hold', nargs='*', default=[], help='INPUT:EVENT, INPUT low until EVENT')
+    parser.add_argument('--qualify', nargs='+', action='extend', default=[],
+                        help='output prefixes read with _valid')
+    parser.add_argument('--hold', nargs='+', action='extend', default=[],
+                        help='INPUT:EVENT, INPUT low until EVENT')
     parser.add_argument('--work', required=True)
     parser.add_argument('--timeout', type=int, default=900)
     args = parser.parse_args()
