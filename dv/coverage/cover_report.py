@@ -5,9 +5,11 @@
 """List every bin of the top-level covergroups with its hit count.
 
 The input is one or more coverage files written by the Verilator build of
-the top-level testbench, or their merge. Each bin must be hit or named in the
-waiver file with its reason. The exit status is 1 when a bin is neither, when
-a waiver names no bin, or when a file cannot be read in full.
+the top-level testbench, or their merge, or with --logs the simulator's logs,
+whose COVER lines the refinement engine's testbench prints at the end of each
+run. Each bin must be hit or named in the waiver file with its reason. The
+exit status is 1 when a bin is neither, when a waiver of a covergroup that
+the input holds names no bin, or when a file cannot be read in full.
 """
 import argparse
 import os
@@ -30,7 +32,22 @@ def parse_key(text):
     return fields
 
 
-def read_counts(path, counts):
+def read_log_counts(path, counts):
+    found = False
+    with open(path, errors='replace') as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.startswith('COVER '):
+                continue
+            fields = line.split()
+            if len(fields) != 3 or fields[1].count('.') < 2 or not fields[2].isdigit():
+                raise ValueError(f'{path}:{number}: unparsed line')
+            counts[fields[1]] = counts.get(fields[1], 0) + int(fields[2])
+            found = True
+    if not found:
+        raise ValueError(f'{path}: no COVER line')
+
+
+def read_counts(path, counts, source):
     with open(path, errors='replace') as handle:
         lines = handle.read().splitlines()
     if not lines or lines[0].strip() != HEADER:
@@ -48,7 +65,7 @@ def read_counts(path, counts):
             raise ValueError(f'{path}:{number}: {error}')
         if fields.get('t') != 'covergroup':
             continue
-        if os.path.basename(fields.get('f', '')) != SOURCE:
+        if os.path.basename(fields.get('f', '')) != source:
             continue
         name = fields.get('h')
         if not name or name.count('.') < 2:
@@ -76,18 +93,23 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument('coverage', nargs='+', help='coverage file (coverage.dat or a merge)')
     parser.add_argument('--waivers', default=os.path.join(HERE, 'cover_waivers.txt'))
+    parser.add_argument('--source', default=SOURCE, help='file of the covergroups to read')
+    parser.add_argument('--logs', action='store_true', help='read COVER lines of simulator logs')
     parser.add_argument('--rst', action='store_true', help='print the bins as a reStructuredText table')
     args = parser.parse_args()
 
     counts = {}
     for path in args.coverage:
         try:
-            read_counts(path, counts)
+            if args.logs:
+                read_log_counts(path, counts)
+            else:
+                read_counts(path, counts, args.source)
         except (OSError, ValueError) as error:
             print(f'ERROR: {error}')
             return 1
     if not counts:
-        print(f'ERROR: no bin of {SOURCE} in {" ".join(args.coverage)}')
+        print(f'ERROR: no bin of {args.source} in {" ".join(args.coverage)}')
         return 1
     waivers = read_waivers(args.waivers)
 
@@ -104,7 +126,10 @@ def main():
             state = 'MISSING'
             missing.append(name)
         rows.append((name, hits, state))
-    stale = sorted(name for name in waivers if name not in counts)
+    # The waiver file serves both engines' covergroups, so a waiver is
+    # stale only where the input holds its covergroup
+    groups = {name.split('.')[0] for name in counts}
+    stale = sorted(name for name in waivers if name not in counts and name.split('.')[0] in groups)
 
     width = max(len(name) for name, _, _ in rows)
     if args.rst:
@@ -128,7 +153,7 @@ def main():
     for name in waived_hit:
         print(f'NOTE: {name} is waived but was hit {counts[name]} times')
     for name in stale:
-        print(f'ERROR: waiver of {name}, which is no bin of {SOURCE}')
+        print(f'ERROR: waiver of {name}, which is no bin of {args.source}')
     for name in missing:
         print(f'ERROR: {name} was not hit and has no waiver')
     print(f'{len(rows)} bins: {hit} hit, {len(rows) - hit - len(missing)} waived, '
