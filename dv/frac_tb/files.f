@@ -13,4 +13,5 @@ dv/frac_tb/kme_frac_tb_pkg.sv
 dv/frac_tb/kme_frac_tb_source.sv
 dv/frac_tb/kme_frac_tb_sink.sv
 dv/frac_tb/kme_frac_tb_tests.sv
+dv/frac_tb/kme_frac_tb_cover.sv
 dv/frac_tb/tb_frac_top.sv

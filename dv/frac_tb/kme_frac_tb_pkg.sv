@@ -21,9 +21,10 @@ package kme_frac_tb_pkg;
   localparam int FEED_CUSTOM  = 2;
 
   // Pictures changed after loading
-  localparam int CRAFT_NONE  = 0;
-  localparam int CRAFT_WHITE = 1;
-  localparam int CRAFT_PEAK  = 2;
+  localparam int CRAFT_NONE    = 0;
+  localparam int CRAFT_WHITE   = 1;
+  localparam int CRAFT_PEAK    = 2;
+  localparam int CRAFT_STRIPES = 3;
 
   // Peak block of the crafted picture, and the figures the interface gives for it
   localparam int PEAK_BX        = 64;
@@ -40,6 +41,23 @@ package kme_frac_tb_pkg;
   localparam int HALF_Y[8]    = '{-2, -2, -2, 0, 0, 2, 2, 2};
   localparam int QUARTER_X[8] = '{-1, 0, 1, -1, 1, -1, 0, 1};
   localparam int QUARTER_Y[8] = '{-1, -1, -1, 0, 0, 1, 1, 1};
+
+  // Search facts of a uni record for the cover points: the winning
+  // candidate, ties kept by an earlier point and the blocked directions
+  localparam int TIE_CENTER_HALF     = 0;
+  localparam int TIE_CENTER_QUARTER  = 1;
+  localparam int TIE_HALF_HALF       = 2;
+  localparam int TIE_HALF_QUARTER    = 3;
+  localparam int TIE_QUARTER_QUARTER = 4;
+
+  localparam int BLOCKED_LEFT  = 0;
+  localparam int BLOCKED_RIGHT = 1;
+  localparam int BLOCKED_UP    = 2;
+  localparam int BLOCKED_DOWN  = 3;
+
+  function automatic int round_of(int candidate);
+    return candidate == 0 ? 0 : candidate < 9 ? 1 : 2;
+  endfunction
 
   function automatic int sign_of(bit [31:0] value, int bits);
     return int'(value << (32 - bits)) >>> (32 - bits);
@@ -119,6 +137,9 @@ package kme_frac_tb_pkg;
     int              model_index;
     int              model_dropped;
     int              fedge_count;
+    int              winner[$];
+    int              ties[$];
+    int              blocked[$];
     longint          submit_cycle;
     longint          start_cycle;
     longint          end_cycle;
@@ -231,6 +252,11 @@ package kme_frac_tb_pkg;
             for (int slot = 1; slot <= job.refs(); slot++)
               set_sample(slot, PEAK_BX + PEAK_VX + j, PEAK_BY + PEAK_VY + i, top - value);
           end
+      CRAFT_STRIPES:
+        for (int slot = 0; slot <= job.refs(); slot++)
+          for (int y = 1; y < job.height; y++)
+            for (int x = 0; x < job.width; x++)
+              set_sample(slot, x, y, kme_frac_model_sample(slot, x, 0));
       default: ;
     endcase
   endfunction
@@ -283,6 +309,9 @@ package kme_frac_tb_pkg;
       job.status       = -1;
       job.taken.delete();
       job.records.delete();
+      job.winner.delete();
+      job.ties.delete();
+      job.blocked.delete();
       foreach (job.row_end[i]) job.row_end[i] = -1;
       pending.push_back(job);
       if (pending.size() == 1) start(job, cycle);
@@ -385,7 +414,8 @@ package kme_frac_tb_pkg;
     // Center, half round and quarter round from the direct functions, so
     // that the search result does not rest on the model's own search
     function void search(kme_frac_job job, int ref_index, bit [127:0] source, output int best_x,
-                         output int best_y, output int best_cost, output bit skipped);
+                         output int best_y, output int best_cost, output bit skipped,
+                         output int best_k, output int tie_mask);
       int bx = int'(source[`KME_B_BLOCK_X]);
       int by = int'(source[`KME_B_BLOCK_Y]);
       int cx = 4 * in_mvx(source);
@@ -394,6 +424,8 @@ package kme_frac_tb_pkg;
 
       skipped   = 0;
       best_cost = -1;
+      best_k    = 0;
+      tie_mask  = 0;
       for (int k = 0; k < 17; k++) begin
         int qx, qy, cost;
         if (k == 0) begin
@@ -423,8 +455,37 @@ package kme_frac_tb_pkg;
           best_cost = cost;
           best_x    = qx;
           best_y    = qy;
+          best_k    = k;
+          tie_mask  = 0;
+        end else if (cost == best_cost) begin
+          tie_mask |= 1 << tie_kind(best_k, k);
         end
       end
+    endfunction
+
+    // Rounds of the kept point and of the later candidate of equal cost
+    function int tie_kind(int kept, int later);
+      if (round_of(kept) == 0) return round_of(later) == 1 ? TIE_CENTER_HALF : TIE_CENTER_QUARTER;
+      if (round_of(kept) == 1) return round_of(later) == 1 ? TIE_HALF_HALF : TIE_HALF_QUARTER;
+      return TIE_QUARTER_QUARTER;
+    endfunction
+
+    // A skip direction is blocked when the axis step of that sign fails the
+    // window rule, because the rule has one margin per sign and axis
+    function int blocked_directions(kme_frac_job job, bit [127:0] source);
+      int bx = int'(source[`KME_B_BLOCK_X]);
+      int by = int'(source[`KME_B_BLOCK_Y]);
+      int cx = 4 * in_mvx(source);
+      int cy = 4 * in_mvy(source);
+      int steps_x[4] = '{-2, 2, 0, 0};
+      int steps_y[4] = '{0, 0, -2, 2};
+      int mask = 0;
+
+      for (int d = 0; d < 4; d++)
+        if (kme_frac_model_skipped(bx, by, job.size(), job.rx, job.ry, cx + steps_x[d],
+                                   cy + steps_y[d]))
+          mask |= 1 << d;
+      return mask;
     endfunction
 
     function void check_uni(kme_frac_job job, int index, int ref_index, bit [127:0] beat,
@@ -437,7 +498,7 @@ package kme_frac_tb_pkg;
       int    qy    = sign_of(beat[`KME_FB_MV_Y], 9);
       int    satd  = int'(beat[`KME_FB_SATD]);
       int    cost  = int'(beat[`KME_FB_COST]);
-      int    direct, best_x, best_y, best_cost, ex, ey, exhaustive;
+      int    direct, best_x, best_y, best_cost, best_k, tie_mask, ex, ey, exhaustive;
       bit    skipped;
       string where = $sformatf("%s: record %0d block (%0d,%0d) ref %0d", job.name, index, bx, by,
                                ref_index);
@@ -466,7 +527,7 @@ package kme_frac_tb_pkg;
         fail($sformatf("%s: vector (%0d,%0d) is skipped by the window rule", where, qx, qy));
 
       // Candidate order, ties and FEDGE
-      search(job, ref_index, source, best_x, best_y, best_cost, skipped);
+      search(job, ref_index, source, best_x, best_y, best_cost, skipped, best_k, tie_mask);
       if (qx != best_x || qy != best_y || cost != best_cost)
         fail($sformatf("%s: vector (%0d,%0d) cost %0d, the candidate order gives (%0d,%0d) cost %0d",
                        where, qx, qy, cost, best_x, best_y, best_cost));
@@ -474,6 +535,9 @@ package kme_frac_tb_pkg;
         fail($sformatf("%s: FEDGE %0d, a candidate was %0sskipped", where, beat[`KME_FB_FEDGE],
                        skipped ? "" : "not "));
       if (beat[`KME_FB_FEDGE]) job.fedge_count++;
+      job.winner.push_back(best_k);
+      job.ties.push_back(tie_mask);
+      job.blocked.push_back(blocked_directions(job, source));
 
       // Corner expectations that need no model
       if (job.flat_costs && (qx != 4 * vx || qy != 4 * vy || satd != 0 || cost != 0))
@@ -518,6 +582,9 @@ package kme_frac_tb_pkg;
           beat[15:5] != 0 || beat[`KME_B_TAG] != job.tag[15:0] || beat[`KME_B_BLOCK_X] != bx ||
           beat[`KME_B_BLOCK_Y] != by || beat[74:56] != 0 || beat[127:122] != 0)
         fail($sformatf("%s: wrong fixed field in %h", where, beat));
+      job.winner.push_back(-1);
+      job.ties.push_back(0);
+      job.blocked.push_back(0);
       direct = kme_frac_model_direct_bi_satd(bx, by, job.size(), q0x, q0y, q1x, q1y);
       if (satd != direct)
         fail($sformatf("%s: SATD %0d at (%0d,%0d) and (%0d,%0d), direct SATD %0d", where, satd,

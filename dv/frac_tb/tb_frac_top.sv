@@ -23,6 +23,26 @@ module tb_frac_top;
   kme_frac_tb_source src  (.clk(clk));
   kme_frac_tb_sink   sink (.clk(clk), .rst_n(rst_n));
 
+  kme_frac_tb_cover cover_points (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .src         (src),
+      .sink        (sink),
+      .job_clear   (dut.u_seq.job_clear),
+      .job_stop    (dut.u_seq.job_stop),
+      .in_tag      (dut.u_input.prm_in_tag),
+      .two_ref     (dut.u_seq.prm_two_ref),
+      .blk_valid   (dut.u_seq.blk_valid),
+      .blk_ready   (dut.u_seq.blk_ready),
+      .in_err_valid(dut.u_input.in_err_valid),
+      .in_err_code (dut.u_input.in_err_code),
+      .ln_slot     (dut.u_seq.ln_slot),
+      .ln_round_end(dut.u_seq.ln_round_end),
+      .ln_cand     (dut.u_seq.ln_cand),
+      .dec_valid   (dut.u_seq.dec_valid),
+      .rec_valid   (dut.u_seq.rec_valid)
+  );
+
   assign rst_n   = ctl.rst_n;
   assign ctl.irq = irq;
 
@@ -60,6 +80,7 @@ module tb_frac_top;
     mem.attach(tests.memory);
     sink.attach(tests.sb);
     src.attach(tests.sb);
+    cover_points.attach(tests);
     tests.run();
     $display("TEST PASSED");
     $finish;
