@@ -587,6 +587,21 @@ package kme_frac_tb_tests_pkg;
       end
     endtask
 
+    // Stripes that are constant down each column and a flat table tie every
+    // candidate with the others of its column offset, so the earlier one wins
+    task test_ties();
+      for (int n = 0; n < 2; n++) begin
+        kme_frac_job job = new_job($sformatf("ties_%0d", n), 192, 128, n, 1, n);
+        use_synth(job, KME_FRAC_SYN_NOISE, 140 + n, 150 + n);
+        job.craft = CRAFT_STRIPES;
+        job.feed  = FEED_RANDOM;
+        foreach (job.cost[i]) job.cost[i] = n == 0 ? 0 : 37;
+        prepare(job);
+        run_job(job);
+        check_end("ties");
+      end
+    endtask
+
     // Every sample at 1023 with 64x64 blocks
     task test_white();
       kme_frac_job job = new_job("white", 256, 192, 3, 1, 1);
@@ -752,8 +767,8 @@ package kme_frac_tb_tests_pkg;
     endtask
 
     // Beats of other tags before, inside and after a job
-    function bit [128:0] stranger(int tag);
-      case ($urandom_range(3))
+    function bit [128:0] stranger(int tag, int kind = -1);
+      case (kind >= 0 ? kind : $urandom_range(3))
         0:       return trailer_beat(tag, $urandom_range(3), $urandom);
         1:       return {1'b0, 96'($urandom), 16'(tag), 16'($urandom)};
         default: return record_beat(tag, $urandom_range(3), 8 * $urandom_range(100),
@@ -783,6 +798,22 @@ package kme_frac_tb_tests_pkg;
         first.beats.insert($urandom_range(first.beats.size() - 1),
                            stranger(second.in_tag ^ ($urandom_range(1) ? 0 : 'h100)));
       for (int i = 0; i < trailing; i++) first.beats.push_back(stranger(first.in_tag ^ 'h8000));
+
+      // With +tags_edges, one stranger of each kind comes right before the
+      // first job's trailer and right after it
+      if ($test$plusargs("tags_edges"))
+        for (int kind = 0; kind < 3; kind++) begin
+          bit [128:0] ahead  = stranger(second.in_tag ^ 'h40, kind);
+          bit [128:0] behind = stranger(first.in_tag ^ 'h4000, kind);
+          if (kind == 1) begin
+            ahead[1:0]  = 2'd3;
+            behind[1:0] = 2'd0;
+          end
+          first.beats.insert(first.beats.size() - trailing - 1, ahead);
+          first.beats.insert(first.beats.size() - trailing, behind);
+          mixed++;
+          trailing++;
+        end
 
       // Strangers wait at the source while no job runs
       tick(200);
@@ -964,6 +995,133 @@ package kme_frac_tb_tests_pkg;
       run_job(clean);
       check_end("clean job after reset");
       if (clean.model_dropped == 0) fail("the remains of the lost job were not dropped");
+    endtask
+
+    // Reset in each phase of a job, with none, one or two jobs queued, each
+    // followed by a clean job that drops what the lost jobs left at the source
+    task test_reset_phases();
+      string all_phases[5] = '{"start", "refine", "input_done", "drain", "trailer"};
+      int    queued_counts[5] = '{2, 1, 0, 2, 1};
+      string text = "start-refine-input_done-drain-trailer";
+      string phases[5];
+
+      // Phases named by +reset_phases, separated by '-'
+      void'($value$plusargs("reset_phases=%s", text));
+      text = {"-", text, "-"};
+      foreach (all_phases[p])
+        for (int i = 0; i + all_phases[p].len() + 2 <= text.len(); i++)
+          if (text.substr(i, i + all_phases[p].len() + 1) == {"-", all_phases[p], "-"})
+            phases[p] = all_phases[p];
+
+      foreach (phases[p])
+        if (phases[p] != "") reset_in_phase(phases[p], p, queued_counts[p]);
+    endtask
+
+    task reset_in_phase(string phase, int p, int queued_count);
+      kme_frac_job lost = new_job($sformatf("reset_%s", phase), 192, 128, 1,
+                                  phase != "input_done", p % 2);
+      kme_frac_job queued[$];
+      kme_frac_job clean = new_job($sformatf("reset_%s_clean", phase), 128, 64, 0, 1, 0);
+      int          total, ready_saved;
+
+      use_synth(lost, KME_FRAC_SYN_NOISE, 160 + p, 170 + p);
+      lost.feed = FEED_RANDOM;
+      prepare(lost);
+      for (int q = 0; q < queued_count; q++) begin
+        kme_frac_job job = new_job($sformatf("reset_%s_queued_%0d", phase, q), 64, 64, 1,
+                                   0, 0);
+        use_synth(job, KME_FRAC_SYN_GRADIENT, q, q + 5);
+        job.feed = FEED_RANDOM;
+        prepare(job);
+        queued.push_back(job);
+      end
+      use_synth(clean, KME_FRAC_SYN_NOISE, 180 + p, 190 + p);
+      clean.feed = FEED_RANDOM;
+      prepare(clean);
+      total = lost.blocks() * lost.per_block();
+
+      if (phase inside {"input_done", "drain"}) sink.pause = 1;
+      run_job(lost);
+      foreach (queued[q]) run_job(queued[q]);
+      case (phase)
+        "start":
+          while (memory.in_flight == 0 && lost.records.size() == 0) tick();
+        "refine":
+          wait_records(lost, total / 3);
+        "input_done":
+          while (lost.taken.size() < lost.blocks() * lost.refs() ||
+                 src.queue.size() > queued_beats(queued)) tick();
+        "drain": begin
+          while (lost.taken.size() < 20) tick();
+          abort();
+          tick(30);
+        end
+        default: begin
+          // One record at a time, so that the sink is stopped when the
+          // trailer comes
+          ready_saved    = sink.ready_pct;
+          sink.ready_pct = 100;
+          while (lost.records.size() < total && lost.status < 0) begin
+            sink.pause = 0;
+            tick();
+            sink.pause = 1;
+            tick();
+          end
+          while (!(sink.tvalid === 1 && sink.tlast === 1) && lost.status < 0) tick();
+          sink.ready_pct = ready_saved;
+        end
+      endcase
+      if (lost.status >= 0)
+        fail($sformatf("%s ended before the reset in phase %s", lost.name, phase));
+      tick(3);
+      note($sformatf("reset in phase %s after %0d records of %0d, %0d input records taken, %0d reads in flight, %0d jobs queued",
+                     phase, lost.records.size(), total, lost.taken.size(),
+                     memory.in_flight, queued.size()));
+      reset_dut(1);
+      sink.pause = 0;
+      tick(2);
+      reg_expect(`KME_REG_STATUS, 0, "STATUS after the reset");
+      reg_expect(`KME_REG_LAST_JOB, 0, "LAST_JOB after the reset");
+      reg_write(`KME_REG_IRQ_ENABLE, IRQ_ALL);
+      run_job(clean);
+      check_end("clean job after a reset in mid-job");
+    endtask
+
+    function int queued_beats(kme_frac_job queued[$]);
+      int beats = 0;
+      foreach (queued[q]) beats += queued[q].beats.size();
+      return beats;
+    endfunction
+
+    // A beat offered and withdrawn while no job runs, and while the running
+    // job's input is closed after its trailer
+    task test_withdraw_states();
+      kme_frac_job job = new_job("withdraw_closed", 64, 64, 1, 0, 0);
+      bit [128:0]  poison;
+
+      use_synth(job, KME_FRAC_SYN_NOISE, 72, 73);
+      job.feed = FEED_RANDOM;
+      prepare(job);
+      poison = record_beat(job.in_tag, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+      poison[1:0] = 2'd0;
+
+      src.poison    = poison;
+      src.poison_on = 1;
+      tick(20);
+      src.poison_on = 0;
+      tick(5);
+
+      sink.pause = 1;
+      run_job(job);
+      while (src.queue.size() != 0) tick();
+      tick(10);
+      if (job.status >= 0) fail("the job ended before the withdrawn beat");
+      src.poison_on = 1;
+      tick(20);
+      src.poison_on = 0;
+      tick(5);
+      sink.pause = 0;
+      check_end("withdrawn beats while idle and closed");
     endtask
 
     // A beat with the job's tag that would fail FORMAT is offered while the
@@ -1172,6 +1330,9 @@ package kme_frac_tb_tests_pkg;
         "abort":    test_abort();
         "reset":    test_reset();
         "withdraw": test_withdraw();
+        "withdraw_states": test_withdraw_states();
+        "reset_phases": test_reset_phases();
+        "ties":     test_ties();
         "queue":    test_queue();
         "random_init": test_random_init();
         "submit":   test_submit();
