@@ -82,9 +82,41 @@ module tb_frac_top;
     src.attach(tests.sb);
     cover_points.attach(tests);
     tests.run();
+    check_input_wait();
     $display("TEST PASSED");
     $finish;
   end
+
+  // ---------------------------------------------------------------------------
+  // Input wait
+  // ---------------------------------------------------------------------------
+  // The sequencer waits on the input while it would take a block, none is
+  // offered and records lie in the FIFO memory. The count reads the design's
+  // own state, so it is a figure and not an expected value.
+  longint input_wait     = 0;
+  longint input_wait_max = -1;
+
+  // A gate-level netlist has none of these nets, so a row that asks for the
+  // figure fails there.
+`ifndef KME_TB_NETLIST
+  always @(posedge clk) begin
+    if (rst_n && dut.u_seq.blk_ready && !dut.u_input.blk_valid &&
+        dut.u_input.ram_count_reg != 0)
+      input_wait++;
+  end
+`endif
+
+  task automatic check_input_wait();
+    void'($value$plusargs("input_wait_max=%d", input_wait_max));
+`ifdef KME_TB_NETLIST
+    if (input_wait_max >= 0) fail("the input wait cannot be counted on a netlist");
+    return;
+`endif
+    $display("FIGURE input_wait %0d cycles", input_wait);
+    if (input_wait_max >= 0 && input_wait > input_wait_max)
+      fail($sformatf("the sequencer waited on the input for %0d cycles, the limit is %0d",
+                     input_wait, input_wait_max));
+  endtask
 
   // ---------------------------------------------------------------------------
   // Watchdogs and outputs in reset
@@ -115,6 +147,17 @@ module tb_frac_top;
                      mem.arvalid, mem.rready, src.tready, sink.tvalid, irq));
     if (rst_q && $isunknown({irq, src.tready}))
       fail($sformatf("irq %b or s_axis_tready %b unknown", irq, src.tready));
+
+`ifndef KME_TB_NETLIST
+    // Both lanes' decisions are known once reset has been seen, lane 1 in a
+    // job with one reference as well
+    if (rst_q && rst_n &&
+        $isunknown({dut.dec_valid, dut.dec_cand, dut.dec_dx, dut.dec_dy, dut.dec_satd,
+                    dut.dec_cost, dut.dec_vcost}))
+      fail($sformatf("lane decision unknown: valid %b cand %h dx %h dy %h satd %h cost %h vcost %h",
+                     dut.dec_valid, dut.dec_cand, dut.dec_dx, dut.dec_dy, dut.dec_satd,
+                     dut.dec_cost, dut.dec_vcost));
+`endif
     rst_q = rst_n;
   end
 
