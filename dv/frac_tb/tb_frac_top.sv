@@ -23,6 +23,9 @@ module tb_frac_top;
   kme_frac_tb_source src  (.clk(clk));
   kme_frac_tb_sink   sink (.clk(clk), .rst_n(rst_n));
 
+  // A gate-level netlist has none of the probed ports, so its runs carry no
+  // cover points
+`ifndef KME_TB_NETLIST
   kme_frac_tb_cover cover_points (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -42,6 +45,7 @@ module tb_frac_top;
       .dec_valid   (dut.u_seq.dec_valid),
       .rec_valid   (dut.u_seq.rec_valid)
   );
+`endif
 
   assign rst_n   = ctl.rst_n;
   assign ctl.irq = irq;
@@ -80,7 +84,9 @@ module tb_frac_top;
     mem.attach(tests.memory);
     sink.attach(tests.sb);
     src.attach(tests.sb);
+`ifndef KME_TB_NETLIST
     cover_points.attach(tests);
+`endif
     tests.run();
     check_input_wait();
     $display("TEST PASSED");
