@@ -998,7 +998,8 @@ package kme_frac_tb_tests_pkg;
     endtask
 
     // Reset in each phase of a job, with none, one or two jobs queued, each
-    // followed by a clean job that drops what the lost jobs left at the source
+    // followed by a clean job that drops what the lost jobs left at the source.
+    // +reset_cycles holds reset low for more than one cycle.
     task test_reset_phases();
       string all_phases[5] = '{"start", "refine", "input_done", "drain", "trailer"};
       int    queued_counts[5] = '{2, 1, 0, 2, 1};
@@ -1023,7 +1024,9 @@ package kme_frac_tb_tests_pkg;
       kme_frac_job queued[$];
       kme_frac_job clean = new_job($sformatf("reset_%s_clean", phase), 128, 64, 0, 1, 0);
       int          total, ready_saved;
+      int          reset_cycles = 1;
 
+      void'($value$plusargs("reset_cycles=%d", reset_cycles));
       use_synth(lost, KME_FRAC_SYN_NOISE, 160 + p, 170 + p);
       lost.feed = FEED_RANDOM;
       prepare(lost);
@@ -1077,7 +1080,7 @@ package kme_frac_tb_tests_pkg;
       note($sformatf("reset in phase %s after %0d records of %0d, %0d input records taken, %0d reads in flight, %0d jobs queued",
                      phase, lost.records.size(), total, lost.taken.size(),
                      memory.in_flight, queued.size()));
-      reset_dut(1);
+      reset_dut(reset_cycles);
       sink.pause = 0;
       tick(2);
       reg_expect(`KME_REG_STATUS, 0, "STATUS after the reset");
