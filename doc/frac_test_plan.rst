@@ -96,17 +96,30 @@ random              Random sizes (heights that are not a multiple of 8), block
                     fast and slow memories and heavy backpressure
 limits              Vectors and predicted vectors at plus and minus RX and RY
 flat                Every cost ties, so every vector is 4v with SATD 0
+ties                Pictures constant down each column and a flat cost table,
+                    so the candidates of one column offset tie in every round
+                    and the earlier one must win
 white               Every sample 1023 with 64x64 blocks
 peak                The 64x64 block at 10 bits whose fractional candidates are
                     all skipped, SATD 8,380,416, costs 8,511,486 and 8,642,556
 codes               Each input check code 1 to 11 with ERR_INFO, ERR_ADDR, the
                     error trailer and the flushed trailers of two queued jobs
-tags                Beats of other tags before, inside and after a job, DROPPED
+tags                Beats of other tags before, inside and after a job, DROPPED,
+                    and in frac_tags_edges one beat of each kind (record,
+                    trailer, other type) right before and right after the
+                    job's trailer
 trailers            Integer trailers with status error, aborted and flushed
 slverr              An AXI error in mid-stripe on each source
 abort               Abort in mid-job with two jobs queued, records a prefix
 reset               Reset in mid-traffic, accesses in the first cycle after it
-withdraw            A beat withdrawn without a handshake has no effect
+reset_phases        A one-cycle reset in each phase of a job (reads issued and
+                    no record sent, refining, input trailer taken with records
+                    still to send, draining after an abort, trailer stalled on
+                    the output), with none, one or two jobs queued, then a
+                    clean job that drops the rest of the lost jobs' beats
+withdraw            A beat withdrawn without a handshake has no effect, with the
+                    input FIFO full, and in withdraw_states while no job runs
+                    and while the input is closed after the job's trailer
 queue, submit       Queue full and every submit rule
 random_init         The engine started from a random two-state image
 perf, quality       The targets of the Measured Figures section
@@ -132,6 +145,15 @@ skipped". There is exactly one uni record per block and reference and one bi
 record per block with two references, in input order, and the trailer count
 equals the records sent. After an abort or error the records are checked as a
 prefix of the model's.
+
+The drain phase of reset_phases runs as its own row, frac_reset_drain, which
+is a listed known issue. In the first cycle after the one-cycle reset, job
+control's bound checker (assertion ``a_stop_fall``) reports ``job_stop``
+falling without ``job_clear``. The fall comes from the reset, which the
+interface allows in any cycle, and the checker's reset guard reads its delayed
+reset after the clock edge has updated it. The rest of the row passes,
+including the clean job after the reset. frac_reset_drain_long holds the same
+reset low for four cycles and passes.
 
 System Tests
 ============
@@ -187,6 +209,286 @@ Mutants
 Rows 97 to 126 of the mutant table are this block's, drawn once with shuf
 across its units, 15 in control logic and 15 in the datapath. They join
 ``make mutants`` with the units' own tests.
+
+Functional Cover Points
+=======================
+
+Covergroups in ``dv/frac_tb/kme_frac_tb_cover.sv`` are instantiated in the
+top-level bench. They sample the scoreboard's jobs when each trailer is
+accepted, the handshakes of the input and output streams, and a few ports of
+the record input and sequencer instances (``job_clear``, ``job_stop``,
+``prm_in_tag``, ``prm_two_ref``, ``blk_valid``, ``blk_ready``,
+``in_err_valid``, ``in_err_code``, ``ln_slot``, ``ln_round_end``, ``ln_cand``,
+``dec_valid``, ``rec_valid``). The search facts of each uni record (the
+winning candidate, the ties kept by an earlier candidate and the directions
+that the window rule blocks) come from the scoreboard's own search with the
+model's direct functions, never from the design. A direction is blocked when
+the half-sample step along one axis with that sign fails the window rule,
+because the rule has one margin for each sign and axis. The covergroups use
+plain coverpoints and crosses only.
+
+The covergroups and the events that sample them are listed below.
+
+================  =========================================  ==========================
+Covergroup        Sampled                                    Bins
+================  =========================================  ==========================
+cg_frac_phase     Each uni record, at the job's trailer      Reference x quarter phase
+                                                             of x x quarter phase of y
+cg_frac_skip      Each uni record, once per blocked          Reference x no direction
+                  direction with FEDGE set, or once with     with FEDGE clear, left,
+                  none blocked and FEDGE clear               right, up or down with
+                                                             FEDGE set
+cg_frac_corner    Each uni record with FEDGE set and two     Left and up, right and up,
+                  adjacent directions blocked                left and down, right and
+                                                             down
+cg_frac_clamp     Each uni record, once per window edge      Reference x left, right,
+                  that clamps the region of a tile           top, bottom
+cg_frac_uni       Each uni record                            Reference x winning round:
+                                                             center, half, quarter
+cg_frac_bi        Each bi record                             Bi cost below the lower
+                                                             uni cost, equal to it, up
+                                                             to the higher, above it
+cg_frac_tie       Each uni record, once per kind of tie      Kept center against a half
+                  with the winner                            or quarter candidate, kept
+                                                             half against a half or
+                                                             quarter candidate, kept
+                                                             quarter against a quarter
+                                                             candidate
+cg_frac_wait      Each round 1 decision of a block after     Ready, waiting
+                  the first of its job
+cg_frac_trailer   Each trailer accepted                      Done, error by a read,
+                                                             error by an input check,
+                                                             aborted, flushed by the
+                                                             input, flushed in the queue
+cg_frac_code      Each ``in_err_valid`` pulse                Check codes 1 to 11
+cg_frac_tags      Each beat of another tag taken by a job    Before the job's first
+                                                             record, among its records,
+                                                             after its last record x
+                                                             record, trailer, other type
+cg_frac_after     Each beat of a tag of no accepted job      Waiting
+                  that waits after a job's trailer
+cg_frac_pressure  Each output beat accepted                  Cycles stalled 0, 1, 2 to
+                                                             15, 16 or more x input
+                                                             FIFO with room or full
+cg_frac_reset     Each reset while a job runs                Phase, jobs queued 0 to 2,
+                                                             reads in flight or none
+cg_frac_withdraw  Each beat withdrawn without a handshake    Input full, input closed,
+                                                             no job running
+================  =========================================  ==========================
+
+A region is clamped at an edge when the origin of some tile of the block
+(tile x + vx - 4, tile y + vy - 4) lies outside the window range of the region
+origin, from x0 - RX to x0 + 48 + RX and from y0 - RY to y0 + 48 + RY. The
+input FIFO is full when the records with the job's tag that the input took,
+less those handed to the sequencer on ``blk_valid`` and ``blk_ready``, reach
+128 in the stall or in the cycle of the beat. A round 1 decision is waiting
+when fewer records have left the sequencer on ``rec_valid`` than the blocks
+decided in round 2 before it owe. The phase of a reset is that of the cycle
+before the first reset cycle, taken by the first rule below that holds.
+
+==========  ===============================================================
+Phase       Rule
+==========  ===============================================================
+trailer     The trailer is offered on the output stream
+drain       ``job_stop`` is high
+input_done  The job's input trailer was taken
+start       No record of the job has been sent
+refine      Any other case
+==========  ===============================================================
+
+The simulator prints no covergroup report, so the cover module also counts
+every sample under the bin's full name, in the form that the report reads
+from Verilator's coverage file (cross bins joined by ``_x_``), and prints one
+``COVER`` line per bin at the end of each run.
+``dv/coverage/cover_report.py`` sums these lines over the logs with
+``--logs``, or reads Verilator's coverage file with ``--source
+kme_frac_tb_cover.sv``, and fails when a bin is neither hit nor waived in
+``dv/coverage/cover_waivers.txt``.
+
+.. code-block:: sh
+
+   python3 dv/coverage/cover_report.py --logs BUILD/logs/frac_*.log
+
+One bin is waived. The quarter round of a block waits until the block before
+it has pushed every record, but the next block's round 1 takes 9 slots a tile
+and its decision 12 cycles more, which is longer than the bi unit needs after
+the final pass. In every run of the list, measured once with a count that the
+bench does not keep, each bi record was pushed at least 6 cycles before that
+decision, so ``cg_frac_wait.cp_state.waiting`` is not reached. The system bench carries no cover points, because every bin is
+reached by the top-level bench, whose input source also stands for the
+integer engine's withdrawn beats and tags.
+
+The hits below were read by the report script from the ``COVER`` lines of
+the simulator's logs of every passing row of ``dv/tests/frac_top.list``, each
+run once on its seed (make test-frac). The logs of the two listed known issues
+(frac_reset_drain and frac_burst_b8_input_wait) were left out. Record bins
+count uni or bi records, tie bins count ties with the winner, trailer bins
+count trailers, code bins count input failures and pressure bins count output
+beats. The bins and their hits are listed below.
+
+================  =======================================  ==========  =======
+Covergroup        Bin                                            Hits  State
+================  =======================================  ==========  =======
+cg_frac_after     cp_position.waiting                               9  hit
+cg_frac_bi        cp_outcome.above                              58005  hit
+cg_frac_bi        cp_outcome.below                               4507  hit
+cg_frac_bi        cp_outcome.between                             3596  hit
+cg_frac_bi        cp_outcome.equal                                116  hit
+cg_frac_clamp     cp_edge.bottom                                  317  hit
+cg_frac_clamp     cp_edge.left                                    279  hit
+cg_frac_clamp     cp_edge.right                                   288  hit
+cg_frac_clamp     cp_edge.top                                     330  hit
+cg_frac_clamp     cp_lane.ref0                                    776  hit
+cg_frac_clamp     cp_lane.ref1                                    438  hit
+cg_frac_clamp     x_lane_edge.ref0_x_bottom                       177  hit
+cg_frac_clamp     x_lane_edge.ref0_x_left                         203  hit
+cg_frac_clamp     x_lane_edge.ref0_x_right                        195  hit
+cg_frac_clamp     x_lane_edge.ref0_x_top                          201  hit
+cg_frac_clamp     x_lane_edge.ref1_x_bottom                       140  hit
+cg_frac_clamp     x_lane_edge.ref1_x_left                          76  hit
+cg_frac_clamp     x_lane_edge.ref1_x_right                         93  hit
+cg_frac_clamp     x_lane_edge.ref1_x_top                          129  hit
+cg_frac_code      cp_code.aborted                                   2  hit
+cg_frac_code      cp_code.block                                     1  hit
+cg_frac_code      cp_code.count                                     1  hit
+cg_frac_code      cp_code.early                                     1  hit
+cg_frac_code      cp_code.error                                     2  hit
+cg_frac_code      cp_code.extra                                     1  hit
+cg_frac_code      cp_code.format                                    1  hit
+cg_frac_code      cp_code.pmv                                       1  hit
+cg_frac_code      cp_code.position                                  1  hit
+cg_frac_code      cp_code.ref_sel                                   1  hit
+cg_frac_code      cp_code.vector                                    1  hit
+cg_frac_corner    cp_corner.left_down                              77  hit
+cg_frac_corner    cp_corner.left_up                                79  hit
+cg_frac_corner    cp_corner.right_down                             77  hit
+cg_frac_corner    cp_corner.right_up                               79  hit
+cg_frac_phase     cp_fx.h0                                     118704  hit
+cg_frac_phase     cp_fx.h1                                       4225  hit
+cg_frac_phase     cp_fx.h2                                       7176  hit
+cg_frac_phase     cp_fx.h3                                       4217  hit
+cg_frac_phase     cp_fy.v0                                     120238  hit
+cg_frac_phase     cp_fy.v1                                       3873  hit
+cg_frac_phase     cp_fy.v2                                       6825  hit
+cg_frac_phase     cp_fy.v3                                       3386  hit
+cg_frac_phase     cp_lane.ref0                                  68098  hit
+cg_frac_phase     cp_lane.ref1                                  66224  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v0                   58714  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v1                     246  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v2                     483  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v3                     233  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v0                     395  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v1                     786  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v2                     576  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v3                     624  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v0                     696  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v1                     489  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v2                    2138  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v3                     472  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v0                     592  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v1                     622  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v2                     514  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v3                     518  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v0                   58380  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v1                     172  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v2                     346  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v3                     130  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v0                     412  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v1                     504  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v2                     492  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v3                     436  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v0                     680  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v1                     418  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v2                    1802  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v3                     481  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v0                     369  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v1                     636  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v2                     474  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v3                     492  hit
+cg_frac_pressure  cp_cycles.long_run                              100  hit
+cg_frac_pressure  cp_cycles.none                               191232  hit
+cg_frac_pressure  cp_cycles.one                                  7182  hit
+cg_frac_pressure  cp_cycles.short_run                            2686  hit
+cg_frac_pressure  cp_input.full                                190139  hit
+cg_frac_pressure  cp_input.room                                 11061  hit
+cg_frac_pressure  x_cycles_input.long_run_x_full                   43  hit
+cg_frac_pressure  x_cycles_input.long_run_x_room                   57  hit
+cg_frac_pressure  x_cycles_input.none_x_full                   182702  hit
+cg_frac_pressure  x_cycles_input.none_x_room                     8530  hit
+cg_frac_pressure  x_cycles_input.one_x_full                      5440  hit
+cg_frac_pressure  x_cycles_input.one_x_room                      1742  hit
+cg_frac_pressure  x_cycles_input.short_run_x_full                1954  hit
+cg_frac_pressure  x_cycles_input.short_run_x_room                 732  hit
+cg_frac_reset     cp_phase.drain                                    1  hit
+cg_frac_reset     cp_phase.input_done                               1  hit
+cg_frac_reset     cp_phase.refine                                   2  hit
+cg_frac_reset     cp_phase.start                                    1  hit
+cg_frac_reset     cp_phase.trailer                                  1  hit
+cg_frac_reset     cp_queued.none                                    2  hit
+cg_frac_reset     cp_queued.one                                     2  hit
+cg_frac_reset     cp_queued.two                                     2  hit
+cg_frac_reset     cp_reads.idle                                     1  hit
+cg_frac_reset     cp_reads.in_flight                                5  hit
+cg_frac_skip      cp_lane.ref0                                  68902  hit
+cg_frac_skip      cp_lane.ref1                                  66647  hit
+cg_frac_skip      cp_state.down_set                               624  hit
+cg_frac_skip      cp_state.left_set                               549  hit
+cg_frac_skip      cp_state.none_clear                          133189  hit
+cg_frac_skip      cp_state.right_set                              556  hit
+cg_frac_skip      cp_state.up_set                                 631  hit
+cg_frac_skip      x_lane_state.ref0_x_down_set                    364  hit
+cg_frac_skip      x_lane_state.ref0_x_left_set                    389  hit
+cg_frac_skip      x_lane_state.ref0_x_none_clear                67391  hit
+cg_frac_skip      x_lane_state.ref0_x_right_set                   390  hit
+cg_frac_skip      x_lane_state.ref0_x_up_set                      368  hit
+cg_frac_skip      x_lane_state.ref1_x_down_set                    260  hit
+cg_frac_skip      x_lane_state.ref1_x_left_set                    160  hit
+cg_frac_skip      x_lane_state.ref1_x_none_clear                65798  hit
+cg_frac_skip      x_lane_state.ref1_x_right_set                   166  hit
+cg_frac_skip      x_lane_state.ref1_x_up_set                      263  hit
+cg_frac_tags      cp_kind.other                                    13  hit
+cg_frac_tags      cp_kind.record                                 4996  hit
+cg_frac_tags      cp_kind.trailer                                  70  hit
+cg_frac_tags      cp_position.after_records                         3  hit
+cg_frac_tags      cp_position.leading                            5044  hit
+cg_frac_tags      cp_position.middle                               32  hit
+cg_frac_tags      x_position_kind.after_records_x_other             1  hit
+cg_frac_tags      x_position_kind.after_records_x_record            1  hit
+cg_frac_tags      x_position_kind.after_records_x_trailer           1  hit
+cg_frac_tags      x_position_kind.leading_x_other                   7  hit
+cg_frac_tags      x_position_kind.leading_x_record               4977  hit
+cg_frac_tags      x_position_kind.leading_x_trailer                60  hit
+cg_frac_tags      x_position_kind.middle_x_other                    5  hit
+cg_frac_tags      x_position_kind.middle_x_record                  18  hit
+cg_frac_tags      x_position_kind.middle_x_trailer                  9  hit
+cg_frac_tie       cp_kind.center_half                            1258  hit
+cg_frac_tie       cp_kind.center_quarter                         1772  hit
+cg_frac_tie       cp_kind.half_half                               862  hit
+cg_frac_tie       cp_kind.half_quarter                           1485  hit
+cg_frac_tie       cp_kind.quarter_quarter                        1723  hit
+cg_frac_trailer   cp_status.aborted                                 1  hit
+cg_frac_trailer   cp_status.done                                   73  hit
+cg_frac_trailer   cp_status.error_input                            13  hit
+cg_frac_trailer   cp_status.error_read                              3  hit
+cg_frac_trailer   cp_status.flushed_input                           1  hit
+cg_frac_trailer   cp_status.flushed_queued                         29  hit
+cg_frac_uni       cp_lane.ref0                                  68098  hit
+cg_frac_uni       cp_lane.ref1                                  66224  hit
+cg_frac_uni       cp_round.center                              117094  hit
+cg_frac_uni       cp_round.half                                  6145  hit
+cg_frac_uni       cp_round.quarter                              11083  hit
+cg_frac_uni       x_lane_round.ref0_x_center                    58714  hit
+cg_frac_uni       x_lane_round.ref0_x_half                       3317  hit
+cg_frac_uni       x_lane_round.ref0_x_quarter                    6067  hit
+cg_frac_uni       x_lane_round.ref1_x_center                    58380  hit
+cg_frac_uni       x_lane_round.ref1_x_half                       2828  hit
+cg_frac_uni       x_lane_round.ref1_x_quarter                    5016  hit
+cg_frac_wait      cp_state.ready                                68195  hit
+cg_frac_wait      cp_state.waiting                                  0  waived
+cg_frac_withdraw  cp_state.closed                                   1  hit
+cg_frac_withdraw  cp_state.full                                     2  hit
+cg_frac_withdraw  cp_state.idle                                    12  hit
+================  =======================================  ==========  =======
 
 Coverage
 ========
