@@ -289,30 +289,30 @@ module kme_frac_tb_cover (
   // The simulator prints no covergroup report, so every sample is also
   // counted here under the bin's full name, as the coverage file names it,
   // and the counts are printed at the end of the run.
-  string       lane_names[2]     = '{"ref0", "ref1"};
-  string       fx_names[4]       = '{"h0", "h1", "h2", "h3"};
-  string       fy_names[4]       = '{"v0", "v1", "v2", "v3"};
-  string       skip_names[5]     = '{"none_clear", "left_set", "right_set", "up_set", "down_set"};
-  string       corner_names[4]   = '{"left_up", "right_up", "left_down", "right_down"};
-  string       clamp_names[4]    = '{"left", "right", "top", "bottom"};
-  string       round_names[3]    = '{"center", "half", "quarter"};
-  string       bi_names[4]       = '{"below", "equal", "between", "above"};
-  string       tie_names[5]      = '{"center_half", "center_quarter", "half_half",
+  string       lane_names[$]     = '{"ref0", "ref1"};
+  string       fx_names[$]       = '{"h0", "h1", "h2", "h3"};
+  string       fy_names[$]       = '{"v0", "v1", "v2", "v3"};
+  string       skip_names[$]     = '{"none_clear", "left_set", "right_set", "up_set", "down_set"};
+  string       corner_names[$]   = '{"left_up", "right_up", "left_down", "right_down"};
+  string       clamp_names[$]    = '{"left", "right", "top", "bottom"};
+  string       round_names[$]    = '{"center", "half", "quarter"};
+  string       bi_names[$]       = '{"below", "equal", "between", "above"};
+  string       tie_names[$]      = '{"center_half", "center_quarter", "half_half",
                                      "half_quarter", "quarter_quarter"};
-  string       wait_names[2]     = '{"ready", "waiting"};
-  string       end_names[6]      = '{"done", "error_read", "error_input", "aborted",
+  string       wait_names[$]     = '{"ready", "waiting"};
+  string       end_names[$]      = '{"done", "error_read", "error_input", "aborted",
                                      "flushed_input", "flushed_queued"};
-  string       code_names[12]    = '{"", "format", "extra", "block", "position", "ref_sel",
+  string       code_names[$]     = '{"", "format", "extra", "block", "position", "ref_sel",
                                      "vector", "pmv", "early", "count", "error", "aborted"};
-  string       position_names[3] = '{"leading", "middle", "after_records"};
-  string       after_names[1]    = '{"waiting"};
-  string       kind_names[3]     = '{"record", "trailer", "other"};
-  string       cycle_names[4]    = '{"none", "one", "short_run", "long_run"};
-  string       input_names[2]    = '{"room", "full"};
-  string       phase_names[5]    = '{"start", "refine", "input_done", "drain", "trailer"};
-  string       queued_names[3]   = '{"none", "one", "two"};
-  string       reads_names[2]    = '{"idle", "in_flight"};
-  string       held_names[3]     = '{"full", "closed", "idle"};
+  string       position_names[$] = '{"leading", "middle", "after_records"};
+  string       after_names[$]    = '{"waiting"};
+  string       kind_names[$]     = '{"record", "trailer", "other"};
+  string       cycle_names[$]    = '{"none", "one", "short_run", "long_run"};
+  string       input_names[$]    = '{"room", "full"};
+  string       phase_names[$]    = '{"start", "refine", "input_done", "drain", "trailer"};
+  string       queued_names[$]   = '{"none", "one", "two"};
+  string       reads_names[$]    = '{"idle", "in_flight"};
+  string       held_names[$]     = '{"full", "closed", "idle"};
   int unsigned hits[string];
 
   function automatic void tally(string name);
