@@ -146,14 +146,13 @@ record per block with two references, in input order, and the trailer count
 equals the records sent. After an abort or error the records are checked as a
 prefix of the model's.
 
-The drain phase of reset_phases runs as its own row, frac_reset_drain, which
-is a listed known issue. In the first cycle after the one-cycle reset, job
-control's bound checker (assertion ``a_stop_fall``) reports ``job_stop``
-falling without ``job_clear``. The fall comes from the reset, which the
-interface allows in any cycle, and the checker's reset guard reads its delayed
-reset after the clock edge has updated it. The rest of the row passes,
-including the clean job after the reset. frac_reset_drain_long holds the same
-reset low for four cycles and passes.
+The drain phase of reset_phases runs as its own row, frac_reset_drain. It
+first failed in the first cycle after its one-cycle reset, where job control's
+bound checker (assertion ``a_stop_fall``) saw ``job_stop`` fall without
+``job_clear``. The fall comes from the reset, which the interface allows in any
+cycle, and the checker's reset guard was read after the clock edge had updated
+it. Every bound checker now takes its guard in two stages, and the row passes.
+frac_reset_drain_long holds the same reset low for four cycles.
 
 System Tests
 ============

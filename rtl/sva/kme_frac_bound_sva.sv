@@ -38,8 +38,12 @@ module kme_frac_bound_sva (
   localparam int ALONE_ONE = 34;
   localparam int ALONE_TWO = 49;
 
+  bit rst_n_seen = 1'b0;
   bit past_rst_n = 1'b0;
-  always @(posedge clk) past_rst_n <= rst_n;
+  always @(posedge clk) begin
+    rst_n_seen <= rst_n;
+    past_rst_n <= rst_n && rst_n_seen;
+  end
 
   wire        two_ref = job_active[`KME_FJ_TWO_REF];
   wire [12:0] width = job_active[`KME_FJ_WIDTH];

@@ -46,9 +46,15 @@ module kme_window_sva (
 );
 
   // Properties that span a clock edge skip the first cycle after reset,
-  // because a reset as short as one cycle changes state under them.
+  // because a reset as short as one cycle changes state under them. The
+  // guard takes two stages, because disable iff reads it after the clock
+  // edge has updated it.
+  bit rst_n_seen = 1'b0;
   bit past_rst_n = 1'b0;
-  always @(posedge clk) past_rst_n <= rst_n;
+  always @(posedge clk) begin
+    rst_n_seen <= rst_n;
+    past_rst_n <= rst_n && rst_n_seen;
+  end
 
   typedef logic [`KME_WORD_W-1:0] word_t;
 
