@@ -480,23 +480,23 @@ integer job whose records or trailers are still to be sent stays busy until
 the next refinement job takes or drops them. Software therefore submits the
 next refinement job without waiting for the integer engine to become idle.
 
-=========================================  ================================================  =====================================
-Event                                      Refinement engine                                 Software
-=========================================  ================================================  =====================================
-Integer engine aborted, job A running,     The refinement job of A takes the prefix of A    Submit new pairs of jobs with new
-B queued                                   and its aborted trailer and fails with code 11,   tags
+=========================================  ==================================================  =====================================
+Event                                      Refinement engine                                   Software
+=========================================  ==================================================  =====================================
+Integer engine aborted, job A running,     The refinement job of A takes the prefix of A       Submit new pairs of jobs with new
+B queued                                   and its aborted trailer and fails with code 11,     tags
                                            flushing its own queue. B's flushed trailer is
                                            dropped unless a job with tag B runs, which then
                                            ends flushed
-Integer engine read error in job A         As above, with code 10                            As above
-Integer engine reset alone in job A        The refinement job of A takes the prefix and      Abort the refinement job, then submit
-                                           then waits, because no trailer comes. A beat       new pairs of jobs with new tags
+Integer engine read error in job A         As above, with code 10                              As above
+Integer engine reset alone in job A        The refinement job of A takes the prefix and        Abort the refinement job, then submit
+                                           then waits, because no trailer comes. A beat        new pairs of jobs with new tags
                                            withdrawn by the reset has no effect
-Refinement engine aborted or failed while  Its trailer is sent after the drain. The rest     Submit the next refinement job with
-the integer engine keeps sending           of A waits at the input while no job runs and is  the tag of the next integer job
+Refinement engine aborted or failed while  Its trailer is sent after the drain. The rest       Submit the next refinement job with
+the integer engine keeps sending           of A waits at the input while no job runs and is    the tag of the next integer job
                                            dropped by the next job, whose tag differs
-Refinement engine reset alone              The job is abandoned without a trailer. Reads in  Reset the refinement engine's
-                                           flight are forgotten with the interconnect port   interconnect port with it, then as
-                                           that is reset with it. The rest of A is dropped   above
+Refinement engine reset alone              The job is abandoned without a trailer. Reads in    Reset the refinement engine's
+                                           flight are forgotten with the interconnect port     interconnect port with it, then as
+                                           that is reset with it. The rest of A is dropped     above
                                            as above
-=========================================  ================================================  =====================================
+=========================================  ==================================================  =====================================

@@ -822,6 +822,7 @@ cg_window   cp_ry.min                                     47  hit
 cg_window   cp_ry.mid                                    288  hit
 cg_window   cp_ry.max                                    479  hit
 ==========  ====================================  ==========  =======
+
 Coverage
 ========
 
