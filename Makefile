@@ -96,6 +96,7 @@ coverage-frac:
 model-test:
 	bash dv/model/model_test.sh $(BUILD)/model
 	bash dv/frac_model/model_test.sh $(BUILD)/frac_model
+	bash dv/la_model/model_test.sh $(BUILD)/la_model
 
 inputs:
 	bash dv/tests/cases/make_inputs.sh build/inputs
