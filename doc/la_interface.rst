@@ -86,8 +86,8 @@ Port        Effect of a reset in mid-job
 ==========  ====================================================================
 
 The running job is abandoned without a summary. The bytes that it would
-write (the Write sets section) can hold any value after the reset, because a burst may
-have been cut short. No byte outside them is written.
+write (the Write sets section) can hold any value after the reset, because a
+burst may have been cut short. No byte outside them is written.
 
 Registers
 =========
@@ -131,7 +131,7 @@ Offset  Name             Access  Reset        Contents
 0x070   PIC_SIZE         RW      0            Bits 12:0 width W, 27:16 height H
 0x074   MODE             RW      0            Bit 3 TEN_BIT, 4 SPATIAL,
                                               bits 9:8 REFS
-0x078   RANGE            RW      0x00002040   Bits 6:0 RX, 13:8 RY
+0x078   RANGE            RW      0x00002040   Bits 6:0 RX, 13:8 RY, in lowres samples
 0x07C   SEARCH           RW      0x00000010   Bits 5:0 CAP
 0x080   EARLY            RW      0            Bits 22:0 early-exit threshold
 0x084   TAG              RW      0            Bits 15:0 job tag
@@ -167,14 +167,14 @@ Status and interrupt
 
 ``STATUS.BUSY`` is set while a job runs or drains. ``STATUS.QUEUE`` is the
 number of accepted jobs waiting in the queue (0 to 2). ``STATUS.DRAINING`` is
-set from the acceptance of an abort or error until the job ends that it
-stopped and the queued jobs that it flushes are recorded. ``IRQ_STATUS`` bits
+set from the acceptance of an abort or error until the stopped job has ended
+and the jobs that it flushes are recorded. ``IRQ_STATUS`` bits
 are sticky and are set by the events below.
 
 ========  =====================================================================
 Bit       Set when
 ========  =====================================================================
-DONE      A job ends done, in the cycle that its summary's response is accepted
+DONE      A job ends done, when its summary's response is accepted
 ERROR     A failed job ends, after its drain
 ABORTED   The drain that an abort started is over and its flushed jobs are
           recorded
@@ -268,8 +268,8 @@ running job ending as error and ``ERROR`` set instead of ``ABORTED``. The jobs
 flushed are those queued in the cycle that the error is accepted, and jobs
 submitted later stay queued. The failing address and source go to
 ``ERR_ADDR`` and ``ERR_INFO``, and a later error in the same job is not
-captured. A failed or aborted job never writes its summary unless its
-summary address was sent before the stop.
+captured. A failed or aborted job never writes its summary. The one
+exception is a job whose summary write itself fails, which ends as error.
 
 Pictures
 ========
@@ -287,7 +287,8 @@ The current picture is W by H samples at ``CUR_BASE`` with ``PIC_PITCH``. Each
 reference is a lowres picture of WL by HL samples with ``REF_PITCH``, at
 ``REF0_BASE`` or ``REF1_BASE``. The job's lowres picture is written at
 ``OUT_BASE`` with ``OUT_PITCH``. Every picture of a job uses the bit depth of
-TEN_BIT. A read never touches a byte at or past base + rows x pitch, nor a
+TEN_BIT. Current picture rows are read in bursts of at most 128 bytes that
+start on a 128-byte boundary. A read never touches a byte at or past base + rows x pitch, nor a
 byte of a row at or past the 32-byte aligned end of the word that holds the
 row's last sample.
 
@@ -321,8 +322,10 @@ picture is the job's lowres picture, the references are the lowres references,
 the block size is 8, and TWO_REF is set when REFS is 2. There is no
 co-located predictor, so the predictor round is zero, left, above and
 above-right, the last three only when SPATIAL is set. RX, RY, CAP, EARLY and
-the cost table T are the job's. The result of each search is the vector, its
-cost and the CAP, EDGE and EARLY flags. It never depends on timing.
+the cost table T are the job's. The window of RX 64 and RY 32 lowres samples
+covers plus or minus 128 by 64 samples of the current picture. The result of
+each search is the vector, its cost and the CAP, EDGE and EARLY flags. It
+never depends on timing.
 
 The picture is walked in 64x64 lowres CTUs in raster order, each of which is
 128x128 samples of the current picture. Blocks are taken in raster order
