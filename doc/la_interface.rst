@@ -251,13 +251,19 @@ them starts without another submit once the flushed jobs are recorded. An
 abort while no job runs flushes the queued jobs in the same way and sets
 ``ABORTED``.
 
-An abort accepted during the drain of an earlier abort or error, or once the
-running job's summary address has been sent, is held. The running job ends as
-it would have without the abort, and the held abort then acts as an abort
-while no job runs. It flushes only the jobs that were queued when it was
+The running job's summary is due once every read of the job has completed and
+every earlier write of the job has its response. An abort accepted during the
+drain of an earlier abort or error, or while the running job's summary is due
+or outstanding, is held. The running job ends as it would have without the
+abort, and the held abort then acts as an abort while no job runs. It flushes only the jobs that were queued when it was
 accepted and are still queued. A write of 1 to both ``CTRL.ABORT`` and
 ``CTRL.SUBMIT`` acts as the abort followed by the submit, and the submit sees
 the queue level from before the abort.
+
+The summary becomes due inside the engine no more than 4 cycles after the
+last of those responses is accepted. An abort accepted within that time can
+find the job either before or after that point, so a testbench that aborts
+there must accept both outcomes, each with the memory that it leaves.
 
 Errors
 ------
@@ -525,11 +531,11 @@ Abort and read error in one cycle               Abort wins, status aborted, erro
 Abort and write error in one cycle              Abort wins, status aborted, error not captured
 Read error and write error in one cycle         Status error, the read error is captured
 Abort, read error and write error in one cycle  Abort wins, status aborted, error not captured
-Completion and an abort in one cycle            The abort is held, the job ends done, and the
+Summary response and an abort in one cycle      The abort is held, the job ends done, and the
                                                 abort then flushes the jobs queued at it
-Completion and a read or write error            Cannot occur, because the summary is sent after
+Summary response and another error             Cannot occur, because the summary is sent after
                                                 every read and every earlier write has its response
-Abort with the summary outstanding              Held, the job ends as its summary response decides
+Abort with the summary due or outstanding       Held, the job ends as its summary response decides
 Summary write error                             Status error, source 5, ``ERR_ADDR`` is ``SUM_ADDR``
 Read or write error during a drain              Ignored, the status stays
 Abort during a drain                            Held until the drain ends, then flushes the jobs
