@@ -533,7 +533,7 @@ Read error and write error in one cycle         Status error, the read error is 
 Abort, read error and write error in one cycle  Abort wins, status aborted, error not captured
 Summary response and an abort in one cycle      The abort is held, the job ends done, and the
                                                 abort then flushes the jobs queued at it
-Summary response and another error             Cannot occur, because the summary is sent after
+Summary response and another error              Cannot occur, because the summary is sent after
                                                 every read and every earlier write has its response
 Abort with the summary due or outstanding       Held, the job ends as its summary response decides
 Summary write error                             Status error, source 5, ``ERR_ADDR`` is ``SUM_ADDR``
