@@ -251,19 +251,18 @@ them starts without another submit once the flushed jobs are recorded. An
 abort while no job runs flushes the queued jobs in the same way and sets
 ``ABORTED``.
 
-The running job's summary is due once every read of the job has completed and
-every earlier write of the job has its response. An abort accepted during the
-drain of an earlier abort or error, or while the running job's summary is due
-or outstanding, is held. The running job ends as it would have without the
-abort, and the held abort then acts as an abort while no job runs. It flushes only the jobs that were queued when it was
+An abort accepted during the drain of an earlier abort or error is held. So is
+an abort accepted in the cycle that the running job's summary response is
+accepted, or later, because that job is then done. The running job ends as it
+would have without the abort, and the held abort then acts as an abort while
+no job runs. It flushes only the jobs that were queued when it was
 accepted and are still queued. A write of 1 to both ``CTRL.ABORT`` and
 ``CTRL.SUBMIT`` acts as the abort followed by the submit, and the submit sees
 the queue level from before the abort.
 
-The summary becomes due inside the engine no more than 4 cycles after the
-last of those responses is accepted. An abort accepted within that time can
-find the job either before or after that point, so a testbench that aborts
-there must accept both outcomes, each with the memory that it leaves.
+An abort that is accepted after the summary's address was sent and before its
+response stops the job as aborted, although the summary burst is completed as
+every other burst of the drain.
 
 Errors
 ------
@@ -274,8 +273,8 @@ running job ending as error and ``ERROR`` set instead of ``ABORTED``. The jobs
 flushed are those queued in the cycle that the error is accepted, and jobs
 submitted later stay queued. The failing address and source go to
 ``ERR_ADDR`` and ``ERR_INFO``, and a later error in the same job is not
-captured. A failed or aborted job never writes its summary. The one
-exception is a job whose summary write itself fails, which ends as error.
+captured. A failed job never writes its summary, except a job whose summary
+write itself fails.
 
 Pictures
 ========
@@ -535,7 +534,7 @@ Summary response and an abort in one cycle      The abort is held, the job ends 
                                                 abort then flushes the jobs queued at it
 Summary response and another error              Cannot occur, because the summary is sent after
                                                 every read and every earlier write has its response
-Abort with the summary due or outstanding       Held, the job ends as its summary response decides
+Abort with the summary outstanding              Status aborted, the summary burst completes
 Summary write error                             Status error, source 5, ``ERR_ADDR`` is ``SUM_ADDR``
 Read or write error during a drain              Ignored, the status stays
 Abort during a drain                            Held until the drain ends, then flushes the jobs
@@ -562,8 +561,10 @@ Error                  No summary, unless the summary write itself failed, in wh
                        are unspecified. Otherwise each byte of the lowres and map sets
                        holds its earlier value or its final value, except the bytes of
                        the failing write, which are unspecified
-Aborted                No summary. Each byte of the lowres and map sets holds its
-                       earlier value or its final value
+Aborted                Each byte of the lowres and map sets holds its earlier value
+                       or its final value. The summary is written only when its
+                       address was sent before the abort, and software must not
+                       rely on it either way
 Flushed                Nothing written
 Reset in mid-job       No summary, the bytes of the lowres and map sets are unspecified
 =====================  ===============================================================
