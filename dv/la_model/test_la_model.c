@@ -622,7 +622,7 @@ static void test_check_rules(void)
         { "check rejects height 127",      128,  127, 1, 64, 32, 16, -1 },
         { "check rejects height 2305",     128, 2305, 1, 64, 32, 16, -1 },
         { "check rejects three references", 128, 128, 3, 64, 32, 16, -1 },
-        { "check rejects RX 7 and 65",     128,  128, 1,  7, 32, 16, -1 },
+        { "check rejects RX 7",            128,  128, 1,  7, 32, 16, -1 },
         { "check rejects RX 65",           128,  128, 1, 65, 32, 16, -1 },
         { "check rejects RY 33",           128,  128, 1, 64, 33, 16, -1 },
         { "check rejects RY 7",            128,  128, 1, 64,  7, 16, -1 },
