@@ -102,8 +102,10 @@ cycle of a write of 1 to clear it leaves the bit set.
 Register map
 ------------
 
-The registers are listed below. Addresses are byte offsets. Offsets up to
-0x17C that the integer engine also uses have the same meaning here.
+The registers are listed below. Addresses are byte offsets. A register at an
+offset that the integer engine also uses has the same meaning, except that
+``MODE`` has no BLOCK, TWO_REF, COLOC or FIELD_WR field and gives the number
+of references in REFS. The references are lowres pictures.
 
 ======  ===============  ======  ===========  =========================================
 Offset  Name             Access  Reset        Contents
@@ -293,9 +295,10 @@ reference is a lowres picture of WL by HL samples with ``REF_PITCH``, at
 ``REF0_BASE`` or ``REF1_BASE``. The job's lowres picture is written at
 ``OUT_BASE`` with ``OUT_PITCH``. Every picture of a job uses the bit depth of
 TEN_BIT. Current picture rows are read in bursts of at most 128 bytes that
-start on a 128-byte boundary. A read never touches a byte at or past base + rows x pitch, nor a
-byte of a row at or past the 32-byte aligned end of the word that holds the
-row's last sample.
+start on a 128-byte boundary. A job reads no reference that it does not have.
+A read never touches a byte at or past base + rows x pitch, nor a byte of a
+row at or past the 32-byte aligned end of the word that holds the row's last
+sample.
 
 Lowres picture
 --------------
@@ -308,7 +311,7 @@ With F the current picture and its coordinates clamped into it,
 F(x, y) = cur[clamp(y, 0, H-1)][clamp(x, 0, W-1)], lowres sample (x, y) for
 0 <= x < WL and 0 <= y < HL is
 
-  L(x, y) = (F(2x, 2y) + F(2x+1, 2y) + F(2x, 2y+1) + F(2x+1, 2y+1) + 2) >> 2
+  low(x, y) = (F(2x, 2y) + F(2x+1, 2y) + F(2x, 2y+1) + F(2x+1, 2y+1) + 2) >> 2
 
 The columns that round WL up to a multiple of 8, and the last row when H is
 odd, are therefore given by the same edge replication as the integer engine's
@@ -373,8 +376,8 @@ are available inside the picture.
 Unavailable neighbors are substituted in the order BL, L[7], L[6] down to
 L[0], A[0] up to A[7], AR, which is HEVC's order without the corner sample:
 
-1. When no neighbor is available, every neighbor is 2^(BD-1), 128 at 8 bits
-   and 512 at 10 bits.
+1. When no neighbor is available, every neighbor is half the sample range,
+   128 at 8 bits and 512 at 10 bits.
 2. Otherwise, when BL is unavailable, it takes the value of the first
    available neighbor in the order.
 3. Then each unavailable neighbor after BL, in the order, takes the value of
@@ -395,7 +398,7 @@ Code  Mode        Prediction P(i, j)
 3     Planar      ((7 - j) L[i] + (j + 1) AR + (7 - i) A[j] + (i + 1) BL + 8) >> 4
 ====  ==========  ===============================================================
 
-The SAD of a mode is the sum of \|L(bx + j, by + i) - P(i, j)\| over the block
+The SAD of a mode is the sum of \|low(bx + j, by + i) - P(i, j)\| over the block
 samples with by + i < HL. The intra cost is the lowest SAD of the four, and on
 equal SAD the mode with the lower code wins. The intra cost is at most 65,472
 at 10 bits.
