@@ -485,3 +485,138 @@ void kme_la_model_summary_bytes(const kme_la_summary_t *summary,
     PUT(bytes, S_INTRA_BLOCKS, (unsigned)summary->intra_blocks);
     PUT(bytes, S_BEST_SUM, summary->best_sum);
 }
+
+/* -----------------------------------------------------------------------------
+ * Flat interface for DPI
+ * -----------------------------------------------------------------------------
+ */
+typedef struct {
+    int       width;
+    int       height;
+    uint16_t *data;
+} plane_t;
+
+static plane_t         planes[3];
+static unsigned        flat_table[KME_LA_MODEL_TABLE_N];
+static kme_la_result_t flat_result;
+static int             flat_valid;
+
+int kme_la_model_picture(int slot, int width, int height)
+{
+    plane_t  *plane;
+    uint16_t *data;
+
+    if (slot < KME_LA_MODEL_CUR || slot > KME_LA_MODEL_REF1 || width < 1 ||
+        width > 4096 || height < 1 || height > 4096)
+        return -1;
+    data = (uint16_t *)calloc((size_t)width * (size_t)height, sizeof *data);
+    if (data == NULL)
+        return -1;
+    plane = &planes[slot];
+    free(plane->data);
+    plane->data = data;
+    plane->width = width;
+    plane->height = height;
+    return 0;
+}
+
+int kme_la_model_set_sample(int slot, int x, int y, int value)
+{
+    plane_t *plane;
+
+    if (slot < KME_LA_MODEL_CUR || slot > KME_LA_MODEL_REF1)
+        return -1;
+    plane = &planes[slot];
+    if (plane->data == NULL || x < 0 || x >= plane->width || y < 0 ||
+        y >= plane->height || value < 0 || value > 0xFFFF)
+        return -1;
+    plane->data[(size_t)y * plane->width + x] = (uint16_t)value;
+    return 0;
+}
+
+void kme_la_model_set_cost(int index, int value)
+{
+    if (index >= 0 && index < KME_LA_MODEL_TABLE_N)
+        flat_table[index] = (unsigned)value & 0xFFFFu;
+}
+
+int kme_la_model_job(int width, int height, int ten_bit, int refs, int rx,
+                     int ry, int cap, int early, int spatial, int tag)
+{
+    kme_la_job_t job;
+    int          ref;
+
+    kme_la_model_free(&flat_result);
+    flat_valid = 0;
+    job.width = width;
+    job.height = height;
+    job.ten_bit = ten_bit != 0;
+    job.refs = refs;
+    job.rx = rx;
+    job.ry = ry;
+    job.cap = cap;
+    job.early = early;
+    job.spatial = spatial != 0;
+    job.tag = tag;
+    memcpy(job.table, flat_table, sizeof job.table);
+    if (kme_la_model_check(&job) != 0 ||
+        planes[KME_LA_MODEL_CUR].width != width ||
+        planes[KME_LA_MODEL_CUR].height != height)
+        return -1;
+    for (ref = 0; ref < refs; ref++) {
+        if (planes[KME_LA_MODEL_REF0 + ref].width != low_width(width) ||
+            planes[KME_LA_MODEL_REF0 + ref].height != low_height(height))
+            return -1;
+    }
+    if (kme_la_model_run(&job, planes[KME_LA_MODEL_CUR].data,
+                         planes[KME_LA_MODEL_REF0].data,
+                         planes[KME_LA_MODEL_REF1].data, &flat_result) != 0)
+        return -1;
+    flat_valid = 1;
+    return flat_result.columns * flat_result.rows;
+}
+
+int kme_la_model_lowres(int x, int y)
+{
+    if (!flat_valid || x < 0 || x >= flat_result.low_width || y < 0 ||
+        y >= flat_result.low_height)
+        return -1;
+    return flat_result.lowres[(size_t)y * flat_result.low_width + x];
+}
+
+static int word_of(const unsigned char *bytes, int word)
+{
+    return (int)((uint32_t)bytes[4 * word] | (uint32_t)bytes[4 * word + 1] << 8 |
+                 (uint32_t)bytes[4 * word + 2] << 16 |
+                 (uint32_t)bytes[4 * word + 3] << 24);
+}
+
+int kme_la_model_entry_word(int column, int row, int word)
+{
+    unsigned char bytes[16];
+
+    if (!flat_valid || column < 0 || column >= flat_result.columns ||
+        row < 0 || row >= flat_result.rows || word < 0 || word > 3)
+        return 0;
+    kme_la_model_entry_bytes(&flat_result.entries[(size_t)row *
+                                                  flat_result.columns + column],
+                             bytes);
+    return word_of(bytes, word);
+}
+
+int kme_la_model_summary_word(int word)
+{
+    unsigned char bytes[32];
+
+    if (!flat_valid || word < 0 || word > 7)
+        return 0;
+    kme_la_model_summary_bytes(&flat_result.summary, bytes);
+    return word_of(bytes, word);
+}
+
+int kme_la_model_last_intra_sad(int bx, int by, int mode)
+{
+    if (!flat_valid)
+        return -1;
+    return kme_la_model_intra_sad(&flat_result, bx, by, mode);
+}

@@ -14,6 +14,11 @@ extern "C" {
 #define KME_LA_MODEL_TABLE_N   64
 #define KME_LA_MODEL_REF_N     2
 
+/* Picture slots of the flat interface */
+#define KME_LA_MODEL_CUR         0
+#define KME_LA_MODEL_REF0        1
+#define KME_LA_MODEL_REF1        2
+
 /* Search flags of an entry */
 #define KME_LA_MODEL_FLAG_CAP    1
 #define KME_LA_MODEL_FLAG_EDGE   2
@@ -112,6 +117,39 @@ void kme_la_model_entry_bytes(const kme_la_entry_t *entry,
                               unsigned char bytes[16]);
 void kme_la_model_summary_bytes(const kme_la_summary_t *summary,
                                 unsigned char bytes[32]);
+
+/* -----------------------------------------------------------------------------
+ * Flat interface for DPI
+ * -----------------------------------------------------------------------------
+ * The testbench fills three pictures sample by sample, runs a job on them and
+ * reads the expected memory words. Words are 32 bits, word 0 at the lowest
+ * address. Functions that return a word give 0 when there is no such word.
+ */
+
+/* Size a picture and fill it with zero. The current picture is full
+ * resolution, the references are lowres. Returns 0, or -1 on failure. */
+int kme_la_model_picture(int slot, int width, int height);
+
+/* One sample of a sized picture. Returns 0, or -1 on failure. */
+int kme_la_model_set_sample(int slot, int x, int y, int value);
+
+/* Cost table entry T[index], low 16 bits kept, copied by each job. */
+void kme_la_model_set_cost(int index, int value);
+
+/* Run a job on the pictures. Returns the number of map entries, or -1 when
+ * the parameters fail the check or a picture has the wrong size. */
+int kme_la_model_job(int width, int height, int ten_bit, int refs, int rx,
+                     int ry, int cap, int early, int spatial, int tag);
+
+/* Lowres sample of the last job, or -1. */
+int kme_la_model_lowres(int x, int y);
+
+/* Word 0 to 3 of an entry and word 0 to 7 of the summary of the last job. */
+int kme_la_model_entry_word(int column, int row, int word);
+int kme_la_model_summary_word(int word);
+
+/* SAD of one intra mode of a block of the last job, or -1. */
+int kme_la_model_last_intra_sad(int bx, int by, int mode);
 
 #ifdef __cplusplus
 }

@@ -1150,6 +1150,106 @@ static void test_layouts(void)
           bytes[0], bytes[1], bytes[7]);
 }
 
+/* The flat interface gives the same words as the struct interface */
+static void test_flat(void)
+{
+    const int       width = 264, height = 141;
+    kme_la_job_t    job;
+    kme_la_result_t result;
+    uint16_t       *full = make_picture(PIC_SMOOTH, width, height, 1, 3);
+    uint16_t       *earlier = make_picture(PIC_SMOOTH, width, height, 1, 9);
+    plane_t         reference = reference_of(earlier, width, height, 1);
+    uint16_t       *mirror = malloc(sizeof *mirror * (size_t)reference.width *
+                                    reference.height);
+    int             x, y, k, count, bad = 0;
+
+    /* reference 1 is reference 0 mirrored left to right */
+    for (y = 0; y < reference.height; y++)
+        for (x = 0; x < reference.width; x++)
+            mirror[(size_t)y * reference.width + x] =
+                (uint16_t)low_at(&reference, reference.width - 1 - x, y);
+
+    job_defaults(&job, width, height, 1, 2);
+    kme_la_model_picture(KME_LA_MODEL_CUR, width, height);
+    kme_la_model_picture(KME_LA_MODEL_REF0, reference.width, reference.height);
+    kme_la_model_picture(KME_LA_MODEL_REF1, reference.width, reference.height);
+    for (y = 0; y < height; y++)
+        for (x = 0; x < width; x++)
+            kme_la_model_set_sample(KME_LA_MODEL_CUR, x, y,
+                                    full[(size_t)y * width + x]);
+    for (y = 0; y < reference.height; y++) {
+        for (x = 0; x < reference.width; x++) {
+            kme_la_model_set_sample(KME_LA_MODEL_REF0, x, y,
+                                    low_at(&reference, x, y));
+            kme_la_model_set_sample(KME_LA_MODEL_REF1, x, y,
+                                    mirror[(size_t)y * reference.width + x]);
+        }
+    }
+    for (k = 0; k < 64; k++)
+        kme_la_model_set_cost(k, (int)job.table[k]);
+    count = kme_la_model_job(width, height, 1, 2, job.rx, job.ry, job.cap,
+                             job.early, job.spatial, job.tag);
+
+    /* the same job through the struct interface */
+    kme_la_model_run(&job, full, reference.data, mirror, &result);
+
+    if (count == result.columns * result.rows) {
+        int column, row, word;
+
+        for (row = 0; row < result.rows; row++) {
+            for (column = 0; column < result.columns; column++) {
+                unsigned char bytes[16];
+
+                kme_la_model_entry_bytes(entry_at(&result, column, row), bytes);
+                for (word = 0; word < 4; word++) {
+                    uint32_t expect;
+
+                    unpack_words(bytes + 4 * word, 1, &expect);
+                    bad += (uint32_t)kme_la_model_entry_word(column, row, word) !=
+                           expect;
+                }
+                for (k = 0; k < 4; k++)
+                    bad += kme_la_model_last_intra_sad(8 * column, 8 * row, k) !=
+                           kme_la_model_intra_sad(&result, 8 * column, 8 * row, k);
+            }
+        }
+        {
+            unsigned char bytes[32];
+
+            kme_la_model_summary_bytes(&result.summary, bytes);
+            for (word = 0; word < 8; word++) {
+                uint32_t expect;
+
+                unpack_words(bytes + 4 * word, 1, &expect);
+                bad += (uint32_t)kme_la_model_summary_word(word) != expect;
+            }
+        }
+        for (y = 0; y < result.low_height; y++)
+            for (x = 0; x < result.low_width; x++)
+                bad += kme_la_model_lowres(x, y) !=
+                       result.lowres[(size_t)y * result.low_width + x];
+    } else {
+        bad = -1;
+    }
+    check("flat interface matches the struct interface", bad == 0,
+          "%d entries, %d words differ", count, bad);
+
+    kme_la_model_picture(KME_LA_MODEL_REF1, reference.width + 8,
+                         reference.height);
+    count = kme_la_model_job(width, height, 1, 2, job.rx, job.ry, job.cap,
+                             job.early, job.spatial, job.tag);
+    check("flat interface refuses a reference of the wrong size",
+          count == -1 && kme_la_model_entry_word(0, 0, 0) == 0 &&
+          kme_la_model_summary_word(0) == 0,
+          "returned %d", count);
+
+    kme_la_model_free(&result);
+    free(reference.data);
+    free(mirror);
+    free(full);
+    free(earlier);
+}
+
 int main(void)
 {
     test_check_rules();
@@ -1161,6 +1261,7 @@ int main(void)
     test_motion();
     test_jobs();
     test_limits();
+    test_flat();
 
     printf("%d passed, %d failed\n", passed, failed);
     return failed == 0 ? 0 : 1;
