@@ -21,7 +21,7 @@ Model Self-Test
 
 ``make model-test`` builds the self-test with ``-O2`` and runs it. It
 computes every expected value inside the test, in a different way from the
-model, and compares 116 values or groups of values, all of which pass. The
+model, and compares 118 values or groups of values, all of which pass. The
 checks are listed below.
 
 ==================  ===========================================================
@@ -58,6 +58,9 @@ Jobs                No reference, one and two references, spatial predictors
                     off, a 1928x131 picture, the minimum 128x128 picture, every
                     sample at 1023, and a 4096x2304 job at 10 bits with every
                     table entry at 65,535 whose reference sums pass 2^32
+Flat interface      Every lowres sample, entry word, summary word and intra SAD
+                    of the DPI functions against the struct interface, and a
+                    reference of the wrong size refused
 ==================  ===========================================================
 
 Unit Tests
