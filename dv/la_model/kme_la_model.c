@@ -15,7 +15,6 @@
 #define BLOCK         8
 #define CTU_SIZE      64
 #define NEIGHBOR_N    18
-#define TABLE_MAX     63
 
 /* Integer record fields, as bit positions inside their 32-bit words */
 #define REC_REF_BIT        2
@@ -449,7 +448,7 @@ static void put_bits(unsigned char *bytes, int msb, int lsb,
     }
 }
 
-/* The field names expand to their msb and lsb only inside this macro */
+/* The field names expand to their msb and lsb only inside this macro. */
 #define PUT(bytes, field, value) put_bits(bytes, field, value)
 
 void kme_la_model_entry_bytes(const kme_la_entry_t *entry,
