@@ -170,25 +170,66 @@ module kme_search_issue (
   // Issue grant
   // ---------------------------------------------------------------------------
   // A window-sourced point goes only in a cycle where its port is ready, so
-  // the read transfers in the issue cycle.
-  wire             stream = mode_stream;
+  // the read transfers in the issue cycle. After a point has taken a port
+  // while a neighborhood read of the same reference waited, the port belongs
+  // to the reads until one of them is granted, so loads and points alternate.
+  wire               stream = mode_stream;
 
-  reg     [CW-1:0] issue_first_reg;
-  reg     [CW-1:0] load_first_reg       [0:1];
-  reg     [ N-1:0] issue_request;
-  reg     [ N-1:0] load_request         [0:1];
-  reg     [ N-1:0] load_grant           [0:1];
-  reg     [   1:0] issue_port;
-  integer          c;
-  integer          r;
+  reg     [  CW-1:0] issue_first_reg;
+  reg     [2*CW-1:0] load_first_reg;
+  reg     [     1:0] load_turn_reg;
+  reg     [   N-1:0] issue_request;
+  reg     [   N-1:0] load_request         [0:1];
+  reg     [   N-1:0] load_grant           [0:1];
+  reg     [     1:0] load_pending;
+  reg     [     1:0] issue_port;
+  integer            c;
+  integer            r;
+  integer            o;
 
   always @* begin
     for (c = 0; c < N; c = c + 1) begin
-      issue_request[c] = !stream && pt_valid[c] && (!pt_win[c] || win_rd_ready[ctx_ref[c]]);
+      issue_request[c] = !stream && pt_valid[c] &&
+                         (!pt_win[c] || (win_rd_ready[ctx_ref[c]] && !load_turn_reg[ctx_ref[c]]));
     end
   end
 
-  wire [N-1:0] point_grant = rr_pick(issue_request, issue_first_reg);
+  // Points go oldest first. A context becomes the youngest when its point is
+  // granted or while it has none, so a point held back by its port or turn
+  // keeps its place and waits for at most the three points older than it.
+  reg [N*N-1:0] older_reg;
+  reg [  N-1:0] point_grant;
+  reg [  N-1:0] point_young;
+
+  always @* begin
+    for (c = 0; c < N; c = c + 1) begin
+      point_grant[c] = issue_request[c];
+      for (o = 0; o < N; o = o + 1) begin
+        if (o != c && issue_request[o] && !older_reg[c*N+o]) point_grant[c] = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      for (c = 0; c < N; c = c + 1) begin
+        for (o = 0; o < N; o = o + 1) older_reg[c*N+o] <= (c < o);
+      end
+    end else begin
+      for (c = 0; c < N; c = c + 1) begin
+        for (o = 0; o < N; o = o + 1) begin
+          if (point_young[c] && !point_young[o]) older_reg[c*N+o] <= 1'b0;
+          else if (point_young[o] && !point_young[c]) older_reg[c*N+o] <= 1'b1;
+          else if (point_young[c] && point_young[o]) older_reg[c*N+o] <= (c < o);
+        end
+      end
+    end
+  end
+
+  always @* begin
+    for (c = 0; c < N; c = c + 1) point_young[c] = !pt_valid[c] || point_grant[c];
+  end
+
   wire [CW-1:0] point_ctx = encode(point_grant);
   wire point_valid = (point_grant != {N{1'b0}});
 
@@ -251,24 +292,30 @@ module kme_search_issue (
 
   always @* begin
     for (r = 0; r < 2; r = r + 1) begin
-      issue_port[r] = point_valid && pt_win[point_ctx] && (ctx_ref[point_ctx] == r[0]);
+      issue_port[r]   = point_valid && pt_win[point_ctx] && (ctx_ref[point_ctx] == r[0]);
+      load_pending[r] = 1'b0;
       for (c = 0; c < N; c = c + 1) begin
+        load_pending[r] = load_pending[r] || (ld_valid[c] && (ctx_ref[c] == r[0]));
         load_request[r][c] = ld_valid[c] && (ctx_ref[c] == r[0]) && win_rd_ready[r] && !issue_port[r];
       end
-      load_grant[r] = rr_pick(load_request[r], load_first_reg[r]);
+      load_grant[r] = rr_pick(load_request[r], load_first_reg[r*CW+:CW]);
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
-      issue_first_reg   <= {CW{1'b0}};
-      load_first_reg[0] <= {CW{1'b0}};
-      load_first_reg[1] <= {CW{1'b0}};
+      issue_first_reg <= {CW{1'b0}};
+      load_first_reg  <= {2 * CW{1'b0}};
+      load_turn_reg   <= 2'b00;
     end else begin
-      if (point_valid) issue_first_reg <= point_ctx + 1'b1;
       if (owner_take) issue_first_reg <= encode(owner_pick) + 1'b1;
       for (r = 0; r < 2; r = r + 1) begin
-        if (|load_grant[r]) load_first_reg[r] <= encode(load_grant[r]) + 1'b1;
+        if (|load_grant[r]) begin
+          load_first_reg[r*CW+:CW] <= encode(load_grant[r]) + 1'b1;
+          load_turn_reg[r] <= 1'b0;
+        end else if (issue_port[r] && load_pending[r]) begin
+          load_turn_reg[r] <= 1'b1;
+        end
       end
     end
   end

@@ -347,53 +347,49 @@ module kme_search_sva (
   // ---------------------------------------------------------------------------
   // Search completion bound
   // ---------------------------------------------------------------------------
-  // The bound holds for blocks up to 16x16 while every read port is ready
-  // and each neighborhood read is granted within LOAD_WAIT cycles. A search
-  // that meets these conditions from its dispatch to its report is checked.
-  localparam int LOAD_WAIT = 12;
-  localparam int PRED_ROUND = 34;
-  localparam int DIAMOND_ROUND = 4 * (LOAD_WAIT + 1) + 46;
-  localparam int FIXED_CYCLES = 8 + PRED_ROUND + 4;
+  // A search's age counts the cycles in which both window ports, the current
+  // CTU buffer and the query port are ready, from dispatch to report. Every
+  // search of every block size is checked.
+  localparam int LOAD_WAIT = 7;
+  localparam int POINT_WAIT = 7;
+  localparam int REUSE_WAIT = 3;
+  localparam int STREAM_WAIT = 64;
+  localparam int CUR_CYCLES = 8;
+  localparam int FIRST_CYCLES = 3;
+  localparam int DRAIN_REST = ISSUE_TO_RESULT + 1;
+  localparam int FINISH_CYCLES = 4;
+  localparam int PRED_ROUND = FIRST_CYCLES + 4 * (POINT_WAIT + 1) + POINT_WAIT + DRAIN_REST + 1;
+  localparam int DIAMOND_ROUND = 4 * (LOAD_WAIT + 1) + FIRST_CYCLES + 7 * (REUSE_WAIT + 1) +
+      REUSE_WAIT + DRAIN_REST + 1;
+  localparam int STREAM_PRED_ROUND = FIRST_CYCLES + 4 * (STREAM_WAIT + 1) + STREAM_WAIT + DRAIN_REST + 1;
+  localparam int STREAM_DIAMOND_ROUND = FIRST_CYCLES + 7 * (STREAM_WAIT + 1) + STREAM_WAIT + DRAIN_REST + 1;
+
+  wire all_ready = win0_rd_ready && win1_rd_ready && cb_rd_ready && pq_ready;
+  wire [31:0] bound = mode_stream_reg ?
+      CUR_CYCLES + STREAM_PRED_ROUND + FINISH_CYCLES + int'(prm_cap) * STREAM_DIAMOND_ROUND :
+      CUR_CYCLES + PRED_ROUND + FINISH_CYCLES + int'(prm_cap) * DIAMOND_ROUND;
+
+  initial
+    assert (PRED_ROUND == 54 && DIAMOND_ROUND == 78 && STREAM_PRED_ROUND == 339 &&
+            STREAM_DIAMOND_ROUND == 534);
+
+  // The cap that the bound reads holds while any search runs
+  a_cap_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) ctx_busy != '0 |-> $stable(
+      prm_cap
+  ));
 
   for (genvar c = 0; c < N; c++) begin : g_bound
     int search_age;
-    int load_wait;
-    bit search_clean;
 
     always @(posedge clk) begin
-      if (!rst_n || ctx_dispatch[c]) begin
-        search_age   <= 0;
-        search_clean <= !mode_stream_reg;
-      end else begin
-        search_age <= search_age + 1;
-        if (!win0_rd_ready || !win1_rd_ready || !cb_rd_ready || !pq_ready ||
-            (ld_valid[c] && !ld_grant[c] && load_wait >= LOAD_WAIT))
-          search_clean <= 1'b0;
-      end
-      if (!rst_n || !ld_valid[c] || ld_grant[c]) load_wait <= 0;
-      else load_wait <= load_wait + 1;
+      if (!rst_n || ctx_dispatch[c]) search_age <= 0;
+      else if (all_ready) search_age <= search_age + 1;
     end
-
-    // The proof assumes this wait, but the design does not promise it. A
-    // neighborhood read gives way to the predictor points of the other
-    // contexts, and some Verilator runs wait longer, so longer waits are
-    // only counted here and leave the search out of the bound check.
-    bit load_ready;
-
-    always @(posedge clk) begin
-      if (!rst_n || !ld_valid[c] || ld_grant[c]) load_ready <= 1'b1;
-      else if (ctx_ref[c] ? !win1_rd_ready : !win0_rd_ready) load_ready <= 1'b0;
-    end
-
-    c_load_wait_over :
-    cover property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
-      ld_valid[c] && load_ready && (ctx_ref[c] ? win1_rd_ready : win0_rd_ready) &&
-        load_wait >= LOAD_WAIT && !ld_grant[c]);
 
     a_search_bound :
     assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
-      fin_grant[c] && search_clean && win0_rd_ready && win1_rd_ready && cb_rd_ready && pq_ready |->
-        search_age <= FIXED_CYCLES + int'(prm_cap) * DIAMOND_ROUND);
+      fin_grant[c] |-> search_age + int'(all_ready) <= bound);
   end
 
   // ---------------------------------------------------------------------------
