@@ -2051,6 +2051,35 @@ package kme_tb_tests_pkg;
     endtask
 
     // -------------------------------------------------------------------------
+    // Neighborhood reads among dense predictor rounds
+    // -------------------------------------------------------------------------
+    // The reference is the current picture shifted by (5, 3), so most
+    // searches find that vector among their spatial predictors and stop after
+    // the predictor round at EARLY. A random co-located field adds a window
+    // point to every round. The other searches load their neighborhoods on
+    // the one window port while the other contexts issue predictor points.
+    task test_starve();
+      kme_tb_job job;
+      int        costs[$];
+
+      job = new_job("starve", 352, 288);
+      use_shifted_noise(job, 2711, 5, 3);
+      use_features(job, 0, 1, 1, 0);
+      random_field(job, 0);
+      prepare(job);
+      foreach (job.records[r]) costs.push_back(int'(job.records[r][`KME_B_COST]));
+      costs.sort();
+      job.early = costs[costs.size() * 3 / 4] + 1;
+      expect_job(job);
+      sb.loaded = job;
+      run_job(job);
+      check_end("dense predictor rounds");
+      if (job.early_flags == 0 || job.early_flags == job.count)
+        fail($sformatf("starve: %0d early flags in %0d records", job.early_flags, job.count));
+      note($sformatf("starve: %0d of %0d searches stopped at EARLY", job.early_flags, job.count));
+    endtask
+
+    // -------------------------------------------------------------------------
     // Mode bits and bases that the submit check accepts
     // -------------------------------------------------------------------------
     // The base of a field that the mode does not use is never checked, a
@@ -2619,6 +2648,7 @@ package kme_tb_tests_pkg;
         "slverr_field": test_slverr_field();
         "field_inplace": test_field_inplace();
         "early":        test_early();
+        "starve":       test_starve();
         "accept_modes": test_accept_modes();
         "random_full":  test_random_full();
         "throughput":   test_throughput();
