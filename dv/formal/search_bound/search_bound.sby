@@ -3,13 +3,13 @@
 # =============================================================================
 [options]
 mode prove
-depth 7
+depth 4
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -I . --blackboxed-module kme_sad_array --blackboxed-module kme_search_dispatch --blackboxed-module kme_search_ctu --blackboxed-module kme_search_ctx_pred --blackboxed-module kme_search_ctx_geom --blackboxed-module kme_search_visited --top search_bound kme_sad_array.v kme_reuse.v kme_search_vcost.v kme_search_visited.v kme_search_ctu.v kme_search_dispatch.v kme_search_ctx_pred.v kme_search_ctx_geom.v kme_search_ctx.v kme_search_issue.v kme_search.v search_bound.sv
+read_slang -I . --blackboxed-module kme_sad_array --blackboxed-module kme_search_dispatch --blackboxed-module kme_search_ctu --blackboxed-module kme_search_ctx_pred --blackboxed-module kme_search_visited --top search_bound kme_sad_array.v kme_reuse.v kme_search_vcost.v kme_search_visited.v kme_search_ctu.v kme_search_dispatch.v kme_search_ctx_pred.v kme_search_ctx_geom.v kme_search_ctx.v kme_search_issue.v kme_search.v search_bound.sv
 hierarchy -top search_bound
 cutpoint -blackbox
 prep -top search_bound
