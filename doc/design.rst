@@ -706,8 +706,8 @@ entry bits fan out to the whole operand select.
 Issue
 -----
 
-In 8x8 and 16x16 modes the issue stage takes, each cycle, the next context in
-round-robin order that has a point ready and whose operand source is free. The
+In 8x8 and 16x16 modes the issue stage takes, each cycle, the oldest point
+among the contexts whose operand source is free (see Arbitration). The
 operands reach the SAD array four cycles after issue, whichever source they
 come from. The stages are listed below.
 
@@ -743,6 +743,64 @@ block can reach past the picture, so the context keeps the thermometer masks
 of that column and row (from W - x and H - y of the tile origin) and the issue
 stage applies them to the last tiles and a full mask to the others. In 8x8
 mode the mask of the aligned tile also covers the block's quadrant.
+
+Arbitration
+-----------
+
+Each window port is shared by the predictor points and the neighborhood reads
+of the contexts on its reference. A read or a point is granted only in a
+cycle in which its port is ready, so every grant transfers at once. The
+rules below keep every request's wait bounded whatever the other contexts do.
+
+Points are granted oldest first. An order register holds, for every pair of
+contexts, which of the two has waited longer. A context becomes the youngest
+when its point is granted and in every cycle in which it has no point, and
+contexts that become the youngest together are ordered by number. A point
+that cannot go, because its port is not ready or its port's turn belongs to
+the reads, keeps its place, and younger points of other sources issue past
+it.
+
+Each port has a turn flag (``load_turn_reg``). The flag is set when a point
+takes the port while a neighborhood read of that reference waits, and it is
+cleared when a read is granted. While it is set, no window-sourced point of
+that reference is granted, so a waiting read gets the port at its next ready
+cycle. Neighborhood reads of one port are granted in round-robin order, and
+the pointer moves past each granted context.
+
+In 32x32 and 64x64 modes the stream owner is chosen in round-robin order over
+the contexts with a point, whatever the ports' readiness, and the pointer
+moves past each chosen owner (see Tile streams).
+
+The bounds that these rules give are listed below. A wait counts only the
+cycles in which the request's ports are ready, however many other cycles
+pass.
+
+=========================  ============  ==============================================
+Request                    Wait, cycles  Reason
+=========================  ============  ==============================================
+Neighborhood read          7             At most three reads ahead in round-robin
+                                         order, and at most one point before each read
+                                         and before this one
+Window point, 8x8, 16x16   7             At most three older points, and at most one
+                                         turn of the reads before each and before
+                                         this one
+Reuse point, 8x8, 16x16    3             At most three older points. No port is
+                                         needed, so every cycle counts.
+Stream point, 32x32,       64            The rest of the current stream, two more
+64x64                                    streams and its own 16 tiles, or the owner
+                                         choice and three more streams
+Current tile read          3             At most three reads ahead in round-robin
+                                         order
+Report                     3             At most three reports ahead in round-robin
+                                         order
+=========================  ============  ==============================================
+
+The wait of a window point and of a neighborhood read counts the cycles in
+which its own port is ready, that of a stream point the cycles in which both
+window ports and the current CTU buffer are ready, and that of a current tile
+read the cycles in which the buffer is ready. ``kme_search_issue_sva`` asserts
+the first four bounds in every test, and the search_bound proof proves them in
+the cycles in which every read port is ready.
 
 Tile streams
 ------------
@@ -803,57 +861,81 @@ latency. The top level measures the full case.
 Completion bound
 ----------------
 
-In 8x8 and 16x16 modes a context reports its search within 46 + 98 * CAP
-cycles of its dispatch (3,182 cycles at CAP 32), provided that every read
-port (both windows, the current CTU buffer and the predictor query) is ready
-in every cycle, that the window and buffer return each tile
-``KME_WIN_RD_LAT`` and ``KME_CB_RD_LAT`` cycles after its read, that the
-answer returns ``KME_PRED_LAT`` cycles after the query, and that each
-neighborhood read is granted within 12 cycles of its request. The bound is
-proved by make formal (proof search_bound) and checked in the simulator for
-every search that meets these conditions. The design does not promise the
-12-cycle grant, because a neighborhood read gives way to the predictor points
-of the other contexts. Longer waits occur in some runs (the Verilator runs of
-top_b8_field_inplace, top_throughput_b8_noise_10 and top_sweep_slow_mem), so
-the bound does not cover every search.
+A context reports its search within the bound listed below, counted from its
+dispatch and over the cycles in which both window ports, the current CTU
+buffer and the predictor query port are ready. Cycles in which any of them is
+not ready are not counted, however many there are. Every block size is
+covered.
+
+==============  =================  =======================
+Block size      Bound, cycles      At CAP 16, CAP 32
+==============  =================  =======================
+8x8, 16x16      66 + 78 * CAP      1,314, 2,562
+32x32, 64x64    351 + 534 * CAP    8,895, 17,439
+==============  =================  =======================
+
+The bound rests on the contracts of the units around the search controller,
+which are listed below. Each is asserted in every simulation run by the
+checker named with it, so a run that breaks one fails.
+
+==================================================  ==========================
+Contract                                            Checker
+==================================================  ==========================
+Each window tile returns ``KME_WIN_RD_LAT`` (3)     ``a_win0_return``,
+cycles after its read transfers, with its tag       ``a_win1_return``
+Each current CTU buffer tile returns                ``a_cb_return``
+``KME_CB_RD_LAT`` (3) cycles after its read, with
+its tag
+The predictor answer returns ``KME_PRED_LAT`` (2)   ``a_answer_return``,
+cycles after the query transfers                    ``a_answer_requested``
+A SAD result returns 10 cycles after the grant of   ``a_result_returns``
+its point, with the point's context
+``job_clear`` comes only while the controller is    ``a_clear_when_idle``,
+idle, and CAP holds while a context is busy         ``a_cap_held``
+==================================================  ==========================
+
+The checkers are in ``kme_search_sva``, which binds to every ``kme_search``
+and so runs in the unit, top-level and system benches. The same module asserts
+the bound for every search of every test (``a_search_bound``).
 
 A search passes through the phases listed below. Each limit counts the
-cycles that the phase can last, so the limits add up to the bound.
+cycles that the phase can last, so the limits add up to the bound. W is the
+wait of the round's points from the Arbitration section: 7 for the window
+points of the predictor round, 3 for the reuse points of the diamond rounds
+and 64 for every point of a tile stream.
 
-=====================  ======  ==================================================
-Phase                  Cycles  Reason
-=====================  ======  ==================================================
-Current tile and       8       The tile read waits for at most three other
-answer                         contexts, goes out a cycle later and returns 3
-                               cycles after that. The answer returns 2 cycles
-                               after the query, which leaves in the first cycle.
-Neighborhood read      13      Up to four per diamond round, each granted
-                               within 12 cycles of its request.
-Last tile and first    3       The last neighborhood tile returns 3 cycles after
-point                          its grant, and the first point is scanned in that
-                               cycle.
-Each further point     4       The round-robin issue serves each of the other
-                               three contexts at most once before this one.
-Drain                  14      The last point waits at most 3 cycles for issue,
-                               its result returns 10 cycles after issue and the
-                               round ends in that cycle.
+=====================  ==========  ==============================================
+Phase                  Cycles      Reason
+=====================  ==========  ==============================================
+Current tile and       8           The tile read waits for at most three other
+answer                             contexts, goes out a cycle later and returns 3
+                                   cycles after that. The answer returns 2 cycles
+                                   after the query, which leaves in the first
+                                   cycle. Tile streams read no tile here.
+Neighborhood read      8           Up to four per diamond round of 8x8 and 16x16
+                                   blocks, each granted within 7 cycles
+Last tile and first    3           The last neighborhood tile returns 3 cycles
+point                              after its grant, and the first point is
+                                   scanned in that cycle.
+Each further point     W + 1       The previous point waits at most W cycles and
+                                   the next is scanned in the cycle of its grant.
+Drain                  W + 11      The last point waits at most W cycles, its
+                                   result returns 10 cycles after its grant and
+                                   the round ends in that cycle.
 Decision               1
-Report                 4       Finished contexts are reported one per cycle in
-                               round-robin order.
-=====================  ======  ==================================================
+Report                 4           Finished contexts are reported one per cycle
+                                   in round-robin order.
+=====================  ==========  ==============================================
 
-The predictor round has no neighborhood reads and five points, so it takes at
-most 3 + 4 * 4 + 14 + 1 = 34 cycles. A large diamond round takes at most
-4 * 13 + 3 + 7 * 4 + 14 + 1 = 98 cycles, and a small one less. At most CAP
-diamond rounds follow the predictor round, which gives 8 + 34 + 98 * CAP + 4.
-Points that are passed over, skipped or found in the visited filter only
-shorten a round.
-
-The 12-cycle grant of a neighborhood read is an assumption, because a read
-yields its window port to the predictor points of the other contexts, and the
-proof does not bound how many of those fall into one read's wait. The bound
-does not cover 32x32 and 64x64 blocks, where a point is a stream of up to 16
-tiles and the stream owner waits for the other contexts' streams.
+The predictor round has no neighborhood reads and five points. In 8x8 and
+16x16 modes it takes at most 3 + 4 * 8 + 18 + 1 = 54 cycles, and a large
+diamond round at most 4 * 8 + 3 + 7 * 4 + 14 + 1 = 78. In 32x32 and 64x64
+modes the rounds take at most 3 + 4 * 65 + 75 + 1 = 339 and
+3 + 7 * 65 + 75 + 1 = 534 cycles. At most CAP diamond rounds follow the
+predictor round, which gives 8 + 54 + 4 + 78 * CAP and
+8 + 339 + 4 + 534 * CAP. Points that are passed over, skipped or found in the
+visited filter only shorten a round. The 32x32 bound takes 16 tiles a point,
+as the 64x64 one does, although a 32x32 point has at most four.
 
 Predictors
 ==========

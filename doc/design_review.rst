@@ -129,9 +129,10 @@ verification work on the built design.
        8x8 blocks are now built and the rows top_throughput_b8_* measure the
        cycles per CTU against the target. The search_contexts proof shows that
        each search is taken by exactly one of the four contexts and reported
-       within 3 cycles of its end. The search_bound proof bounds an 8x8 or
-       16x16 search at 46 + 98 x CAP cycles from dispatch, under its
-       assumptions.
+       within 3 cycles of its end. The search_bound proof bounds a search at
+       66 + 78 x CAP cycles from dispatch for 8x8 and 16x16 blocks and
+       351 + 534 x CAP for 32x32 and 64x64 blocks, counting the cycles in
+       which every read port is ready.
    * - At 1928 wide the last CTU's window reaches column 2047, past the W+63 the
        plan gave the ring.
      - Medium
@@ -273,19 +274,29 @@ verification work on the built design.
      - A testbench fault. The case now writes the whole stripe before its
        land.
      - The window unit test with ``a_land_filled``.
-   * - The point issue's round robin skips a context whose window port is not
-       ready and moves its pointer past it. When the two window ports are
-       ready at different times, the predictor point of a context can wait
-       longer than its share of four contexts.
-     - Low (a latency bound, no wrong result)
-     - None. The completion bound (46 + 98 x CAP cycles for 8x8 and 16x16
-       blocks) is proved only with every port ready in every cycle and each
-       neighborhood read granted within 12 cycles. The grant is assumed. An
-       assertion of it in every test failed in three Verilator runs of the
-       coverage list, so the design does not keep it, and longer waits are
-       now counted by ``c_load_wait_over``.
-     - The search_bound proof under its assumptions, and ``a_search_bound``
-       for every search that meets them in simulation.
+   * - The point issue's round robin skipped a context whose window port was
+       not ready and moved its pointer past it, and window points had strict
+       priority over neighborhood reads on the same port. With early exit
+       ending most searches after their predictor round, three contexts
+       could keep a port busy with predictor points while the fourth
+       context's read waited. The completion bound was proved only with each
+       read assumed granted within 12 cycles, and three Verilator runs of the
+       coverage list waited longer.
+     - Medium (a latency bound that the design did not keep, no wrong
+       result)
+     - Points are granted oldest first, and a point that cannot go keeps its
+       place. A point that takes a port while a read of that reference waits
+       hands the port's next ready cycle to the reads. Every request now has
+       a stated wait (design document, section Arbitration), and the
+       completion bound covers every block size with no grant assumed
+       (section Completion bound).
+     - The search_bound proof, with the ports' ready free. The grant checkers
+       of ``kme_search_issue_sva`` and ``a_search_bound`` for every request
+       and search of every test. The top-level row top_starve_load, which
+       waits up to 12 port-ready cycles for a read and fails ``a_load_wait``
+       on a copy of the earlier rule, and passes with the present one.
+       The throughput rows stay within their targets (README, Measured
+       results).
    * - Mutant row 59 fails an assertion in every cycle, and its log grew past
        4 GB in make mutants. The runner ran out of memory, was stopped, and
        the row was counted as killed.

@@ -152,6 +152,12 @@ slverr_field               SLVERR on field reads and writes with the error
 field_inplace              200x136, 1928x128 and 72x200 with the smallest
                            field pitch, fields chained in place
 early                      EARLY that never, sometimes and always stops
+starve                     352x288 noise shifted by (5, 3), 8x8 blocks, one
+                           reference, spatial and co-located predictors, a
+                           random co-located field and EARLY at the 75th
+                           percentile cost, so that neighborhood reads wait
+                           among dense predictor rounds on one window port
+                           (row top_starve_load)
 accept_modes               Settings the submit check must accept
 random_full                Random jobs over every parameter with fast, random
                            and slow memory
@@ -471,37 +477,48 @@ faults are deliberate test bugs, applied to a copy of the RTL only.
        that tile's tag. The reuse registers feed only the array and drop out.
      - ``ctx_dispatch`` takes every free context instead of the lowest one.
    * - search_bound
-     - In 8x8 and 16x16 modes a context reports its search within
-       46 + 98 * CAP cycles of its dispatch (design document, section
-       Completion bound). Each phase of the search stays within its limit,
-       and the diamond rounds never exceed CAP.
+     - A context reports its search within 66 + 78 * CAP cycles of its
+       dispatch for 8x8 and 16x16 blocks and 351 + 534 * CAP for 32x32 and
+       64x64 blocks, counting the cycles in which every read port is ready
+       (design document, section Completion bound). Each phase stays within
+       its limit, each neighborhood read and window point is granted within
+       7 such cycles, each reuse point within 3, each stream point within 64,
+       each current tile read and report within 3, and the diamond rounds
+       never exceed CAP.
      - Clocked assertions on a per-context age, the phase limits passed so
        far and the age of the current phase, with helper invariants on the
-       work in flight. k-induction with yices.
-     - Induction depth 7. The base case reaches the planted fault at step 6.
-     - Full size: four contexts and full widths, CAP 0 to 63, which contains
-       the accepted range 1 to 32.
-     - As above, plus: block size 8x8 or 16x16, CAP constant between job
-       clears, every read port ready in every cycle, window and buffer tiles
-       returned 3 cycles after their read with its tag, the answer 2 cycles
-       after its query, and each neighborhood read granted within 12 cycles.
-     - As above, plus dispatch, CTU tracking, ``kme_search_ctx_pred``,
-       ``kme_search_ctx_geom`` and ``kme_search_visited`` are black boxes with
-       free outputs, so every order of hand-overs, every predictor set and
-       every visited-filter answer is covered.
-     - The predictor answer is routed by the first stage of the context
-       shift register instead of the last, so a context waits for an answer
-       that went to another one.
+       work in flight, the age order of the points, the turn of each port,
+       the stream owner and its tile counters. k-induction with bitwuzla.
+     - Induction depth 4. The base case reaches the planted fault at step 3.
+     - Full size: four contexts and full widths, every block size, CAP 0 to
+       63, which contains the accepted range 1 to 32.
+     - As above, plus: CAP constant while a context is busy, window and buffer
+       tiles returned 3 cycles after their read with its tag, and the answer
+       2 cycles after its query. The read ports' ready inputs are free in
+       every cycle.
+     - As above, plus dispatch, CTU tracking, ``kme_search_ctx_pred`` and
+       ``kme_search_visited`` are black boxes with free outputs, so every
+       order of hand-overs, every predictor set and every visited-filter
+       answer is covered. ``kme_search_ctx_geom`` is kept, because the tile
+       count of a stream point must hold while it streams.
+     - Contexts that become the youngest in the same cycle all count as
+       older than each other, so the age order breaks and two points can be
+       granted together.
 
-The bound proof leaves two gaps. The 12-cycle grant of a neighborhood read is
-assumed, not proved, and the bound of 32x32 and 64x64 blocks is not proved.
-The grant is not a property of the design either. It was first checked by an
-assertion in every test, which failed in three Verilator runs of the coverage
-list (top_b8_field_inplace, top_throughput_b8_noise_10, top_sweep_slow_mem),
-so a longer wait is now only counted by the cover property
-``c_load_wait_over`` and leaves its search out of the bound check.
-The simulator checks the bound (``a_search_bound``) for every search in every
-test that met the proof's conditions from dispatch to report.
+No grant is assumed by the bound proof, and every assumption that it keeps is
+asserted in every test by the checkers that the design document's Completion
+bound section names. The simulator checks the bound (``a_search_bound``) for
+every search of every test, and the grant bounds (``a_load_wait``,
+``a_window_point_wait``, ``a_reuse_point_wait``, ``a_stream_point_wait``) for
+every request. The 32x32 bound takes 16 tiles a point, as the 64x64 bound
+does.
+
+The earlier arbitration gave window points strict priority over neighborhood
+reads and passed over a context whose port was not ready. On a copy of that
+rule outside the repository, with the present checkers, top_starve_load waits
+up to 12 port-ready cycles for a neighborhood read and fails
+``a_load_wait`` 24 times, and top_b8_field_inplace fails it 89 times. Both
+pass with the present rule.
 
 Netlist Tests
 =============
