@@ -847,8 +847,8 @@ the 1928-wide cases the stand-ins are ready 70 to 90 % of the time.
 Case                                                     Block   Array busy  Cycles per CTU
 =======================================================  ======  ==========  ==============
 256x128, one reference, RX 32, RY 16, CAP 32             16x16   63 %        \-
-256x128, one reference, RX 32, RY 16, CAP 32             8x8     67 %        \-
-3840x64, two references, RX 64, RY 32, CAP 16, SPATIAL   8x8     72 %        4,975
+256x128, one reference, RX 32, RY 16, CAP 32             8x8     68 %        \-
+3840x64, two references, RX 64, RY 32, CAP 16, SPATIAL   8x8     72 %        4,935
 1928x72, two references, RX 64, RY 32, CAP 16, SPATIAL   8x8     65 %        \-
 and COLOC
 1928x72, as above                                        32x32   71 %        \-
