@@ -237,12 +237,12 @@ asserted in every run of the benches that bind its checker.
   ``job_clear`` comes only while the sequencer is idle, which job control
   keeps. ``frac_seq_records_sva.sv`` asserts both in every run.
 - The pair proof replaces the interpolator and the SATD unit with stand-ins
-  (``frac_bi_pair_stubs.sv``) that keep the units' valid pipelines and
-  latencies, which the units' own checkers assert in every run. The stand-in
-  interpolator passes a slot number carried in the region, and the stand-in
-  SATD unit gives 1 for each tile. It assumes that a final slot without
-  ``ln_first`` comes only inside a final pass, which ``kme_frac_bi_sva.sv``
-  asserts at the bi unit's input.
+  (``frac_bi_pair_interp.sv`` and ``frac_bi_pair_satd.sv``) that keep the
+  units' valid pipelines and latencies, which the units' own checkers assert
+  in every run. The stand-in interpolator passes a slot number carried in the
+  region, and the stand-in SATD unit gives 1 for each tile. The proof assumes
+  that a final slot without ``ln_first`` comes only inside a final pass, which
+  ``kme_frac_bi_sva.sv`` asserts at the bi unit's input.
 
 Completion Bound
 ================

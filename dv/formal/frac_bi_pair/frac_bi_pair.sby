@@ -15,7 +15,7 @@ cover: depth 24
 smtbmc bitwuzla
 
 [script]
-read_slang -I . --top fv_frac_bi_pair frac_bi_pair.sv frac_bi_pair_stubs.sv kme_frac_lane.v kme_frac_bi.v
+read_slang -I . --top fv_frac_bi_pair frac_bi_pair.sv frac_bi_pair_interp.sv frac_bi_pair_satd.sv kme_frac_lane.v kme_frac_bi.v
 prep -flatten -top fv_frac_bi_pair
 memory_map
 opt -fast
@@ -26,4 +26,5 @@ opt -fast
 ../../../rtl/kme_frac_lane.v
 ../../../rtl/kme_frac_bi.v
 frac_bi_pair.sv
-frac_bi_pair_stubs.sv
+frac_bi_pair_interp.sv
+frac_bi_pair_satd.sv
