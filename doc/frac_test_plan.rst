@@ -163,7 +163,10 @@ has a cover task that must reach its main event, and each has a planted fault
 must find. An induction that fails, a cover that is not reached and a fault
 that is missed all fail the target. Every property is written again as a
 concurrent assertion in a checker beside the proof (``<proof>_sva.sv``), which
-the benches named below bind.
+the benches named below bind. The input proof's checker stays out of the
+top-level bench, because there a stopped job's block can still wait in the
+block register in the ``job_clear`` cycle, in which the next job's parameters
+already apply.
 
 The proofs and their properties are listed below.
 
@@ -185,11 +188,11 @@ frac_bi_pair      kme_frac_lane x2,  Both lanes hand over the final tile of the 
                                      the bi unit gives one result per final pass, summed
                                      over exactly the pass's tiles, with the vector cost
                                      taken at its last tile
-frac_records      kme_frac_results   Records leave in push order, none lost or            unit_frac_results
-                                     duplicated, under any backpressure, the trailer
+frac_records      kme_frac_results   Records leave in push order, none lost or            unit_frac_results,
+                                     duplicated, under any backpressure, the trailer      frac_top, sys_top
                                      only after every record
-frac_window       kme_frac_seq       Every window read lies in its CTU's words and rows   unit_frac_seq
-                                     and uses only its words, only after the CTU is
+frac_window       kme_frac_seq       Every window read lies in its CTU's words and rows   unit_frac_seq,
+                                     and uses only its words, only after the CTU is       frac_top, sys_top
                                      open, and releases follow the CTU's last read
 ================  =================  ===================================================  ===================
 

@@ -5,6 +5,8 @@
 -f rtl/kme_frac_sim.f
 dv/formal/frac_seq_records/frac_seq_records_sva.sv
 dv/formal/frac_bi_pair/frac_bi_pair_sva.sv
+dv/formal/frac_window/frac_window_sva.sv
+dv/formal/frac_records/frac_records_sva.sv
 dv/tb/kme_tb_pkg.sv
 dv/tb/kme_tb_ctl.sv
 dv/tb/kme_tb_axil.sv

@@ -83,6 +83,8 @@ rtl/sva/kme_frac_top_sva.sv
 rtl/sva/kme_frac_bound_sva.sv
 dv/formal/frac_seq_records/frac_seq_records_sva.sv
 dv/formal/frac_bi_pair/frac_bi_pair_sva.sv
+dv/formal/frac_window/frac_window_sva.sv
+dv/formal/frac_records/frac_records_sva.sv
 
 dv/tb/kme_tb_pkg.sv
 dv/tb/kme_tb_ctl.sv
