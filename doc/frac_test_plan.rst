@@ -179,7 +179,8 @@ frac_input_fifo   kme_frac_input     Records that pass their checks reach the bl
 frac_seq_records  kme_frac_seq       Each block taken gives, in order, the uni record of  unit_frac_seq,
                                      reference 0, that of reference 1 and the bi record   frac_top, sys_top
                                      (the last two with two references only), each with
-                                     the block's position and flags, none lost or
+                                     the block's position and flags, a uni record with
+                                     4v plus its lane's quarter decision, none lost or
                                      duplicated, and the sequencer is idle only once
                                      every block taken has pushed its records
 frac_bi_pair      kme_frac_lane x2,  Both lanes hand over the final tile of the same      frac_top, sys_top
@@ -202,7 +203,8 @@ the block register to the record pushes, the pair proof for the bi record's
 tiles and the results proof from the pushes to the stream.
 
 The depth of each proof, its planted fault and the time of each task in
-``make formal`` are listed below. The proof depth is that of the base case,
+``make formal`` (JOBS=2, on a machine shared with other runs) are listed
+below. The whole target took 6 min 52 s with the integer engine's proofs. The proof depth is that of the base case,
 from reset, and the induction length is the number of steps that the
 induction needed. The cover depth is the bound of the cover search.
 
@@ -210,16 +212,16 @@ induction needed. The cover depth is the bound of the cover search.
 Proof             Depth  Induction  Cover  Planted fault (found by)                    Time: proof, cover,
                                                                                        fault
 ================  =====  =========  =====  ==========================================  ========================
-frac_input_fifo   12     3          16     A record bypasses the RAM while an older     16 s, 7 s, 13 s
+frac_input_fifo   12     3          16     A record bypasses the RAM while an older     12 s, 5 s, 8 s
                                            one is still read from it (a_counts)
-frac_seq_records  32     4          40     A quarter decision leaves a reference 1      30 s, 176 s, 174 s
+frac_seq_records  32     4          40     A quarter decision leaves a reference 1      24 s, 72 s, 85 s
                                            record behind with one reference
                                            (a_one_ref)
-frac_bi_pair      14     11         24     The final pass's last flag leaves the lane   31 s, 7 s, 11 s
+frac_bi_pair      14     11         24     The final pass's last flag leaves the lane   21 s, 5 s, 6 s
                                            one stage ahead of its tile (a_fin_frame)
-frac_records      6      2          30     A record leaves the FIFO while the beat      11 s, 6 s, 4 s
+frac_records      6      2          30     A record leaves the FIFO while the beat      7 s, 5 s, 2 s
                                            ahead still waits (a_held_level)
-frac_window       5      3          32     A CTU opens while the guard's mid still      21 s, 120 s, 2 s
+frac_window       5      3          32     A CTU opens while the guard's mid still      17 s, 97 s, 4 s
                                            equals its last word (a_open_intake)
 ================  =====  =========  =====  ==========================================  ========================
 
@@ -252,11 +254,13 @@ Completion Bound
 
 The completion bound of the design document is checked in every run of the
 top-level and system benches by ``rtl/sva/kme_frac_bound_sva.sv``, with its
-three environment limits. The checker's log line gives the blocks checked and
-the least slack. In the top-level and system rows of ``make test-frac`` the
-checkers saw 82,256 and 26,333 blocks, with a least slack of 2 and 1 cycles.
-In frac_codes_a the least slack fell on the first block of a job, which finds
-the engine empty and whose latency A counts every stage of its path.
+three environment limits. No proof covers the bound, and the periods and
+latencies behind it are derived from the RTL's stages in the design document.
+The checker's log line gives the blocks checked and the least slack. In the
+top-level and system rows of ``make test-frac`` the checkers saw 82,256 and
+26,333 blocks, with a least slack of 2 and 1 cycles. In frac_codes_a the least
+slack fell on the first block of a job, which finds the engine empty and whose
+latency A counts every stage of its path.
 
 Mutants
 =======

@@ -56,6 +56,11 @@ module fv_frac_seq_records (
 );
 
   localparam FW = `KME_FLAG_W;
+  localparam MXW = `KME_MV_X_W;
+  localparam MYW = `KME_MV_Y_W;
+  localparam OW = `KME_FRAC_OFS_W;
+  localparam QXW = `KME_FRAC_QMV_X_W;
+  localparam QYW = `KME_FRAC_QMV_Y_W;
   localparam NW = 3;
 
   // ---------------------------------------------------------------------------
@@ -169,6 +174,8 @@ module fv_frac_seq_records (
   reg  [        11:0] x_of_reg     [0:7];
   reg  [        11:0] y_of_reg     [0:7];
   reg  [    2*FW-1:0] flags_of_reg [0:7];
+  reg  [   2*MXW-1:0] mv_x_of_reg  [0:7];
+  reg  [   2*MYW-1:0] mv_y_of_reg  [0:7];
 
   wire [         1:0] index_last = prm_two_ref ? 2'd2 : 2'd0;
   wire                block_out = rec_valid && index_reg == index_last;
@@ -187,6 +194,8 @@ module fv_frac_seq_records (
       x_of_reg[taken_reg]     <= blk_x;
       y_of_reg[taken_reg]     <= blk_y;
       flags_of_reg[taken_reg] <= blk_flags;
+      mv_x_of_reg[taken_reg]  <= blk_mv_x;
+      mv_y_of_reg[taken_reg]  <= blk_mv_y;
     end
   end
 
@@ -194,6 +203,32 @@ module fv_frac_seq_records (
   wire [    11:0] out_x = x_of_reg[out_reg];
   wire [    11:0] out_y = y_of_reg[out_reg];
   wire [2*FW-1:0] out_flags = flags_of_reg[out_reg];
+  wire [2*MXW-1:0] out_mv_x = mv_x_of_reg[out_reg];
+  wire [2*MYW-1:0] out_mv_y = mv_y_of_reg[out_reg];
+
+  // Offsets of the quarter decision that pushed the block's uni records
+  reg [2*OW-1:0] dec_dx_reg;
+  reg [2*OW-1:0] dec_dy_reg;
+
+  always @(posedge clk) begin
+    if (u_seq.dec_final) begin
+      dec_dx_reg <= dec_dx;
+      dec_dy_reg <= dec_dy;
+    end
+  end
+
+  function automatic [QXW-1:0] refined_x(input [MXW-1:0] mv, input [OW-1:0] ofs);
+    refined_x = {mv, 2'b00} + {{(QXW - OW) {ofs[OW-1]}}, ofs};
+  endfunction
+
+  function automatic [QYW-1:0] refined_y(input [MYW-1:0] mv, input [OW-1:0] ofs);
+    refined_y = {mv, 2'b00} + {{(QYW - OW) {ofs[OW-1]}}, ofs};
+  endfunction
+
+  wire [QXW-1:0] uni_x0 = refined_x(out_mv_x[MXW-1:0], dec_dx_reg[OW-1:0]);
+  wire [QYW-1:0] uni_y0 = refined_y(out_mv_y[MYW-1:0], dec_dy_reg[OW-1:0]);
+  wire [QXW-1:0] uni_x1 = refined_x(out_mv_x[2*MXW-1:MXW], dec_dx_reg[2*OW-1:OW]);
+  wire [QYW-1:0] uni_y1 = refined_y(out_mv_y[2*MYW-1:MYW], dec_dy_reg[2*OW-1:OW]);
 
   // ---------------------------------------------------------------------------
   // Each block's records in order: reference 0, reference 1, bi
@@ -206,6 +241,13 @@ module fv_frac_seq_records (
       !check || !rec_valid
       || (rec_bi == (index_reg == 2'd2) && rec_ref == (index_reg == 2'd1)
           && (rec_bi || rec_flags == (rec_ref ? out_flags[2*FW-1:FW] : out_flags[FW-1:0]))));
+
+  // Uni records carry 4v plus the lane's quarter decision, the bi record none
+  a_record_vector: assert property (@(posedge clk)
+      !check || !rec_valid
+      || (rec_bi ? (rec_mv_x == {QXW{1'b0}} && rec_mv_y == {QYW{1'b0}})
+          : rec_ref ? (rec_mv_x == uni_x1 && rec_mv_y == uni_y1)
+          : (rec_mv_x == uni_x0 && rec_mv_y == uni_y0)));
 
   a_record_index: assert property (@(posedge clk) !check || index_reg <= index_last);
 
@@ -286,7 +328,21 @@ module fv_frac_seq_records (
   a_hold_block: assert property (@(posedge clk)
       !check || !hold
       || (u_seq.hold_x_reg == out_x && u_seq.hold_y_reg == out_y
-          && u_seq.hold_flags_reg == out_flags[2*FW-1:FW]));
+          && u_seq.hold_flags_reg == out_flags[2*FW-1:FW]
+          && u_seq.hold_mv_x_reg == uni_x1 && u_seq.hold_mv_y_reg == uni_y1));
+
+  wire [2*MXW-1:0] stage_mv_x = mv_x_of_reg[stage_no];
+  wire [2*MYW-1:0] stage_mv_y = mv_y_of_reg[stage_no];
+  wire [2*MXW-1:0] issue_mv_x = mv_x_of_reg[issue_no];
+  wire [2*MYW-1:0] issue_mv_y = mv_y_of_reg[issue_no];
+  wire [2*MXW-1:0] tail_mv_x = mv_x_of_reg[tail_no];
+  wire [2*MYW-1:0] tail_mv_y = mv_y_of_reg[tail_no];
+
+  a_block_vectors: assert property (@(posedge clk)
+      !check
+      || ((!staged || (u_seq.stage_mv_x_reg == stage_mv_x && u_seq.stage_mv_y_reg == stage_mv_y))
+          && (!issuing || (u_seq.issue_mv_x_reg == issue_mv_x && u_seq.issue_mv_y_reg == issue_mv_y))
+          && (!tail || (u_seq.tail_mv_x_reg == tail_mv_x && u_seq.tail_mv_y_reg == tail_mv_y))));
 
   // Rounds follow the candidate order of the block under issue
   wire [4:0] cand = u_seq.u_issue.cand_reg;
