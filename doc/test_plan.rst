@@ -548,7 +548,7 @@ check that finds one.
   job queue and the write buffer slots of the results store. A flop of a
   register with a reset is never let off.
 
-Each scan reads all 88,796 flops of the synthesized netlist and prints the
+Each scan reads all 88,899 flops of the synthesized netlist and prints the
 unknown ones by register. A run without the scan at the first read burst or
 without one at a trailer fails.
 
@@ -559,25 +559,23 @@ was forced on the read address path was caught at the port first. The scan at
 the trailers failed on 1,352 flops of ``u_job_ctrl.slot1_reg`` before that
 register was listed.
 
-The figures measured by ``make netsim`` on the netlist of ``make synth``, with
-the two scenarios run in parallel (2 minutes 9 seconds in all), are listed
-below. Wall times include the build and depend on the load of the shared
-machine: an earlier run under a heavier load took 557 s and 245 s.
+The figures measured by ``make netsim`` on the netlist of ``make synth`` of
+release 1.1, with the two scenarios run in parallel, are listed below. Wall
+times include the build and depend on the load of the shared machine, which
+was heavy during this run (release 1.0 took 126 s and 93 s under a light
+load).
 
 =====================  ======  ===========  ================  =========
 Scenario               Cycles  Wall time    Unknown flops at  Result
                                             the trailers
 =====================  ======  ===========  ================  =========
-netsim_cif_noise       41,255  126 s        16,056            Pass
-netsim_abort_restart   15,265  93 s         16,146, 14,794    Pass
+netsim_cif_noise       41,255  910 s        16,086            Pass
+netsim_abort_restart   15,265  531 s        16,191, 14,839    Pass
 =====================  ======  ===========  ================  =========
 
 Every unknown flop at the trailers was of a listed register without a reset.
 The cycle counts equal those of the same rows in the RTL runs. The routed
-netlist has not been simulated. The netlist of the layout after clock tree
-synthesis (88,748 flops, written from the layout database without the tap,
-filler and decap cells) passed both scenarios in 345 s and 288 s with the same
-cycle counts and the same unknown flops.
+netlist of release 1.1 has not been simulated.
 
 Equivalence Check
 -----------------
@@ -592,34 +590,32 @@ macros are compared at their pins. Only a proof passes. The steps and the
 settings of the jobs are given in the Tool Set-up document, section
 Equivalence Check.
 
-The figures measured by ``make equiv`` (12 minutes 39 seconds in all, units
-three at a time with one thread each) are listed below. A later run under a
-lighter load of the shared machine took 6 minutes 23 seconds.
+The figures measured by ``make equiv`` on the netlist of ``make synth`` of
+release 1.1 (14 minutes 18 seconds in all, units two at a time with one
+thread each, on a heavily loaded machine) are listed below.
 
 =====================  =========  ============  ========
 Step                   Wall time  Compared      Result
                                   points
 =====================  =========  ============  ========
-Synthesis by units     100 s      \-            Done
-kme_reuse              443 s      2,560         Proved
-kme_pred               255 s      490           Proved
-kme_search             255 s      15,991        Proved
-kme_window             99 s       11,084        Proved
-kme_results            59 s       430           Proved
-kme_sad_array          44 s       54            Proved
-kme_cur_buf            40 s       6,815         Proved
-kme_regs               30 s       1,396         Proved
-kme_fetch              22 s       2,383         Proved
-kme_job_ctrl           12 s       1,477         Proved
-kme_top                4 s        14,338        Proved
-Flat netlist           206 s      205,272       Proved
+Synthesis by units     132 s      \-            Done
+kme_reuse              388 s      2,560         Proved
+kme_search             383 s      16,006        Proved
+kme_pred               131 s      490           Proved
+kme_window             36 s       11,084        Proved
+kme_cur_buf            19 s       6,815         Proved
+kme_results            18 s       430           Proved
+kme_fetch              15 s       2,383         Proved
+kme_sad_array          12 s       54            Proved
+kme_regs               9 s        1,396         Proved
+kme_job_ctrl           8 s        1,477         Proved
+kme_top                3 s        14,354        Proved
+Flat netlist           183 s      205,480       Proved
 Routed netlist         \-         \-            Not run
 =====================  =========  ============  ========
 
-The routed netlist was not available when these figures were taken, so its
-step has not run on it. With ``ROUTED`` naming the netlist of the layout after
-clock tree synthesis instead, every step was proved in 8 minutes 40 seconds,
-that netlist against the flat one in 83 s.
+The routed netlist of release 1.1 was not available when these figures were
+taken, so its step has not run.
 
 Functional Cover Points
 =======================
