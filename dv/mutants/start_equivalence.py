@@ -12,9 +12,8 @@ fed by the tree's next value, and the proof asserts on every cycle that the
 copy computes the same next value for it. The differing set (the mutated
 register and those named by --differ, where a name may hold a wildcard) is
 kept twice, and a register given as REGISTER:GUARD must match while the
-one-bit register GUARD is high. Every
-output must match, or match while PREFIX_valid is high for an output named
-PREFIX_* (--qualify).
+one-bit register GUARD is high. Every output must match, or match while
+PREFIX_valid is high for an output named PREFIX_* (--qualify).
 
 RAM macros are cut at their pins. Their read data is one free input that both
 copies share, which is sound only while both copies drive the macro alike, so
@@ -26,6 +25,11 @@ has no next value. The script refuses it unless no register kept twice can
 reach its next value within the cycle, so that both copies would compute
 that value alike and the free input covers it. It drops the datapath state
 that makes the model too large for the engine.
+
+A register named by --idle is asserted zero while the mutated register
+differs between the copies. Such a lemma is proved with the rest, and it
+spares the engine from finding that the unit idles until the mutated
+register is loaded.
 
 --hold INPUT:EVENT assumes INPUT low from reset until the first cycle in
 which EVENT is high (ctu_valid:job_clear says that no CTU comes before the
@@ -135,7 +139,7 @@ def raw_ports(path, module):
 
 
 def named_registers(args):
-    names = [args.register] + args.free
+    names = [args.register] + args.free + args.idle
     for option in args.differ:
         names += [part for part in option.split(':') if part]
     return list(dict.fromkeys(names))
@@ -340,6 +344,15 @@ def write_check(original, states, pins, found, args, path):
                 connections.append(f'      .macro_{index}_{pin}({side}_macro_{index}_{pin})')
         lines.append(f'  {side} u_{side} (\n' + ',\n'.join(connections) + '\n  );')
 
+    # Registers idle while the mutated register differs
+    mutated = names.index(found[args.register][0])
+    for pattern in args.idle:
+        for base in found[pattern]:
+            if base in differ or base in free:
+                sys.exit(f'idle register {base} is not kept once')
+            lines.append(f'  always @* if (gold_state_{mutated} != gate_state_{mutated}) '
+                         f'assert (state_{names.index(base)} == 0);')
+
     # Outputs and macro pins
     lines.append('  always @* begin')
     for port in outputs:
@@ -380,6 +393,8 @@ def main():
                              'where REGISTER may hold a wildcard')
     parser.add_argument('--free', nargs='+', action='extend', default=[],
                         help='registers replaced by one free input of both copies')
+    parser.add_argument('--idle', nargs='+', action='extend', default=[],
+                        help='registers asserted zero while the mutated register differs')
     parser.add_argument('--qualify', nargs='+', action='extend', default=[],
                         help='output prefixes read with _valid')
     parser.add_argument('--hold', nargs='+', action='extend', default=[],
