@@ -1001,26 +1001,35 @@ package kme_frac_tb_tests_pkg;
     // followed by a clean job that drops what the lost jobs left at the source.
     // +reset_cycles holds reset low for more than one cycle.
     task test_reset_phases();
-      string all_phases[5] = '{"start", "refine", "input_done", "drain", "trailer"};
-      int    queued_counts[5] = '{2, 1, 0, 2, 1};
       string text = "start-refine-input_done-drain-trailer";
-      string phases[5];
 
       // Phases named by +reset_phases, separated by '-'
       void'($value$plusargs("reset_phases=%s", text));
-      text = {"-", text, "-"};
-      foreach (all_phases[p])
-        for (int i = 0; i + all_phases[p].len() + 2 <= text.len(); i++)
-          if (text.substr(i, i + all_phases[p].len() + 1) == {"-", all_phases[p], "-"})
-            phases[p] = all_phases[p];
-
-      foreach (phases[p])
-        if (phases[p] != "") reset_in_phase(phases[p], p, queued_counts[p]);
+      for (int p = 0; p < 5; p++)
+        if (has_word({"-", text, "-"}, {"-", reset_phase_name(p), "-"})) reset_in_phase(p);
     endtask
 
-    task reset_in_phase(string phase, int p, int queued_count);
-      kme_frac_job lost = new_job($sformatf("reset_%s", phase), 192, 128, 1,
-                                  phase != "input_done", p % 2);
+    function string reset_phase_name(int p);
+      case (p)
+        0:       return "start";
+        1:       return "refine";
+        2:       return "input_done";
+        3:       return "drain";
+        default: return "trailer";
+      endcase
+    endfunction
+
+    function bit has_word(string text, string word);
+      for (int i = 0; i + word.len() <= text.len(); i++)
+        if (text.substr(i, i + word.len() - 1) == word) return 1;
+      return 0;
+    endfunction
+
+    // Jobs queued behind the lost one: two, one, none, two, one
+    task reset_in_phase(int p);
+      string       phase = reset_phase_name(p);
+      int          queued_count = p == 2 ? 0 : p == 1 || p == 4 ? 1 : 2;
+      kme_frac_job lost = new_job($sformatf("reset_%s", phase), 192, 128, 1, p != 2, p % 2);
       kme_frac_job queued[$];
       kme_frac_job clean = new_job($sformatf("reset_%s_clean", phase), 128, 64, 0, 1, 0);
       int          total, ready_saved;
@@ -1043,7 +1052,7 @@ package kme_frac_tb_tests_pkg;
       prepare(clean);
       total = lost.blocks() * lost.per_block();
 
-      if (phase inside {"input_done", "drain"}) sink.pause = 1;
+      if (p == 2 || p == 3) sink.pause = 1;
       run_job(lost);
       foreach (queued[q]) run_job(queued[q]);
       case (phase)
