@@ -153,8 +153,7 @@ falling without ``job_clear``. The fall comes from the reset, which the
 interface allows in any cycle, and the checker's reset guard reads its delayed
 reset after the clock edge has updated it. The rest of the row passes,
 including the clean job after the reset. frac_reset_drain_long holds the same
-reset low for four cycles and passes, and the Verilator build of the bench
-passes frac_reset_drain itself.
+reset low for four cycles and passes.
 
 System Tests
 ============
@@ -310,9 +309,13 @@ kme_frac_tb_cover.sv``, and fails when a bin is neither hit nor waived in
 
    python3 dv/coverage/cover_report.py --logs BUILD/logs/frac_*.log
 
-The two paths were compared once. A Verilator build of the bench with
-``--coverage-user`` ran nine rows of the list, and its coverage files held
-the same 159 bins as the ``COVER`` lines, with equal counts in each run.
+The two paths were compared once, outside any make target. A Verilator build
+of the bench with ``--coverage-user`` ran every row of the list but
+frac_random_init, whose random start needs the simulator's own option. The
+coverage files of its passing rows give the same 158 bins hit and the one
+waived bin, and in nine rows compared bin by bin the counts of the coverage
+file equal the ``COVER`` lines of the same run. That build also passes
+frac_reset_drain.
 
 One bin is waived. The quarter round of a block waits until the block before
 it has pushed every record, but the next block's round 1 takes 9 slots a tile
