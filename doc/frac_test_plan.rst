@@ -146,14 +146,13 @@ record per block with two references, in input order, and the trailer count
 equals the records sent. After an abort or error the records are checked as a
 prefix of the model's.
 
-The drain phase of reset_phases runs as its own row, frac_reset_drain, which
-is a listed known issue. In the first cycle after the one-cycle reset, job
-control's bound checker (assertion ``a_stop_fall``) reports ``job_stop``
-falling without ``job_clear``. The fall comes from the reset, which the
-interface allows in any cycle, and the checker's reset guard reads its delayed
-reset after the clock edge has updated it. The rest of the row passes,
-including the clean job after the reset. frac_reset_drain_long holds the same
-reset low for four cycles and passes.
+The drain phase of reset_phases runs as its own row, frac_reset_drain. It
+first failed in the first cycle after its one-cycle reset, where job control's
+bound checker (assertion ``a_stop_fall``) saw ``job_stop`` fall without
+``job_clear``. The fall comes from the reset, which the interface allows in any
+cycle, and the checker's reset guard was read after the clock edge had updated
+it. Every bound checker now takes its guard in two stages, and the row passes.
+frac_reset_drain_long holds the same reset low for four cycles.
 
 System Tests
 ============
@@ -178,37 +177,115 @@ the reset and the next ``job_clear``.
 Formal Proofs
 =============
 
-``make formal`` runs three proofs of this block beside the integer engine's,
-each by k-induction at full size with SymbiYosys, each with a planted fault
-that its proof must find. The same properties run as concurrent assertions in
-the unit benches.
+``make formal`` runs five proofs of this block beside the integer engine's
+with SymbiYosys and bitwuzla. Each is proved by k-induction at full size, each
+has a cover task that must reach its main event, and each has a planted fault
+(its folder's ``fault.txt``), applied to a copy of the RTL, that its proof
+must find. An induction that fails, a cover that is not reached and a fault
+that is missed all fail the target. Every property is written again as a
+concurrent assertion in a checker beside the proof (``<proof>_sva.sv``), which
+the benches named below bind.
 
-================  =================  ===================================================
-Proof             Unit               Property
-================  =================  ===================================================
-frac_records      kme_frac_results   Records leave in push order, none lost or
-                                     duplicated, under any backpressure, the trailer
-                                     only after every record (induction length 2)
-frac_window       kme_frac_seq       Every window read lies in its CTU's words and rows
-                                     and uses only its words, only after the CTU is
-                                     open, and releases follow the CTU's last read
-                                     (induction length 3)
-frac_input_fifo   kme_frac_input     Records that pass their checks reach the block
+The proofs and their properties are listed below.
+
+================  =================  ===================================================  ===================
+Proof             Unit               Property                                             Checker runs in
+================  =================  ===================================================  ===================
+frac_input_fifo   kme_frac_input     Records that pass their checks reach the block       unit_frac_input
                                      register in order, none lost or duplicated, at
                                      most 128 held, TREADY low outside a running job
-                                     (induction length 3)
-================  =================  ===================================================
+frac_seq_records  kme_frac_seq       Each block taken gives, in order, the uni record of  unit_frac_seq,
+                                     reference 0, that of reference 1 and the bi record   frac_top, sys_top
+                                     (the last two with two references only), each with
+                                     the block's position and flags, none lost or
+                                     duplicated, and the sequencer is idle only once
+                                     every block taken has pushed its records
+frac_bi_pair      kme_frac_lane x2,  Both lanes hand over the final tile of the same      frac_top, sys_top
+                  kme_frac_bi        slot in the same cycle, IL + 1 cycles after the
+                                     slot, with the slot's frame flags and row mask, and
+                                     the bi unit gives one result per final pass, summed
+                                     over exactly the pass's tiles, with the vector cost
+                                     taken at its last tile
+frac_records      kme_frac_results   Records leave in push order, none lost or            unit_frac_results
+                                     duplicated, under any backpressure, the trailer
+                                     only after every record
+frac_window       kme_frac_seq       Every window read lies in its CTU's words and rows   unit_frac_seq
+                                     and uses only its words, only after the CTU is
+                                     open, and releases follow the CTU's last read
+================  =================  ===================================================  ===================
 
-The window proof reaches no release within its cover depth, because the first
-CTU needs at least 1,088 slots, so the release path is covered by the proof
-and the simulation checks only.
+Together the first four follow a record from the input FIFO to the output
+stream: the input proof up to the block register, the sequencer proof from
+the block register to the record pushes, the pair proof for the bi record's
+tiles and the results proof from the pushes to the stream.
+
+The depth of each proof, its planted fault and the time of each task in
+``make formal`` are listed below. The proof depth is that of the base case,
+from reset, and the induction length is the number of steps that the
+induction needed. The cover depth is the bound of the cover search.
+
+================  =====  =========  =====  ==========================================  ========================
+Proof             Depth  Induction  Cover  Planted fault (found by)                    Time: proof, cover,
+                                                                                       fault
+================  =====  =========  =====  ==========================================  ========================
+frac_input_fifo   12     3          16     A record bypasses the RAM while an older     16 s, 7 s, 13 s
+                                           one is still read from it (a_counts)
+frac_seq_records  32     4          40     A quarter decision leaves a reference 1      30 s, 176 s, 174 s
+                                           record behind with one reference
+                                           (a_one_ref)
+frac_bi_pair      14     11         24     The final pass's last flag leaves the lane   31 s, 7 s, 11 s
+                                           one stage ahead of its tile (a_fin_frame)
+frac_records      6      2          30     A record leaves the FIFO while the beat      11 s, 6 s, 4 s
+                                           ahead still waits (a_held_level)
+frac_window       5      3          32     A CTU opens while the guard's mid still      21 s, 120 s, 2 s
+                                           equals its last word (a_open_intake)
+================  =====  =========  =====  ==========================================  ========================
+
+The proofs rest on the abstractions and assumptions below. Each assumption is
+asserted in every run of the benches that bind its checker.
+
+- The window and sequencer record proofs leave the tile grid of every block
+  free (the geometry's last tile column and row are cut points), so a block
+  of one tile can close a CTU within the cover depth. Every grid that the
+  geometry forms is one of the free values, so both proofs hold for the
+  sequencer as it is. The first CTU otherwise needs at least 1,088 slots, and
+  the window proof's cover reached no release. Its covers now reach a release
+  with both guard releases (step 30), a row release (step 27) and a read of
+  the next CTU after a release (step 28).
+- The sequencer record proof takes the decisions as free inputs. It assumes
+  that the bi unit reports once for each final pass, after the pass's last
+  slot reaches the lanes, which the pair proof shows, and that
+  ``job_clear`` comes only while the sequencer is idle, which job control
+  keeps. ``frac_seq_records_sva.sv`` asserts both in every run.
+- The pair proof replaces the interpolator and the SATD unit with stand-ins
+  (``frac_bi_pair_stubs.sv``) that keep the units' valid pipelines and
+  latencies, which the units' own checkers assert in every run. The stand-in
+  interpolator passes a slot number carried in the region, and the stand-in
+  SATD unit gives 1 for each tile. It assumes that a final slot without
+  ``ln_first`` comes only inside a final pass, which ``kme_frac_bi_sva.sv``
+  asserts at the bi unit's input.
+
+Completion Bound
+================
+
+The completion bound of the design document is checked in every run of the
+top-level and system benches by ``rtl/sva/kme_frac_bound_sva.sv``, with its
+three environment limits. The checker's log line gives the blocks checked and
+the least slack. In the top-level and system rows of ``make test-frac`` the
+checkers saw 82,256 and 26,333 blocks, with a least slack of 2 and 1 cycles.
+In frac_codes_a the least slack fell on the first block of a job, which finds
+the engine empty and whose latency A counts every stage of its path.
 
 Mutants
 =======
 
 Rows 97 to 126 of the mutant table are this block's, drawn once with shuf
 across its units, 15 in control logic and 15 in the datapath. They join
-``make mutants`` with the units' own tests.
+``make mutants`` with the units' own tests. Rows 103 and 122 change reset
+values of the record input that frame start reloads before the input opens,
+so no test can see them, and ``make mutants-proofs`` proves each equivalent
+instead from a start state shared by both copies (dv/mutants/README.rst,
+section Tests and Proofs).
 
 Functional Cover Points
 =======================
@@ -504,3 +581,112 @@ Coverage
 ``make coverage-frac`` builds the unit benches of this block in Verilator and
 measures line and branch coverage of its own RTL files (``rtl/kme_frac_*.v``).
 The shared units keep their figures from ``make coverage``.
+
+Netlist Tests
+=============
+
+The netlist runs and the equivalence check of this block run outside
+continuous integration, by ``make netsim-frac`` and ``make equiv-frac``. They
+take the netlist of ``make synth-frac`` unless ``NETLIST`` or ``ROUTED`` names
+another.
+
+Netlist Simulation
+------------------
+
+``make netsim-frac`` runs the top-level bench (``dv/frac_tb``) on a gate-level
+netlist in the same way as the integer engine's netlist runs (Test Plan,
+section Netlist Tests): kit cell models without timing, the project's RAM
+macro models, four states from unknown values and no random start. Records and
+trailers are checked against the model as in the RTL runs, and the bound
+checkers of ``rtl/sva`` and ``dv/formal`` do not run. The scenarios are listed
+below.
+
+====================  ====================================================
+Scenario              Job
+====================  ====================================================
+netsim_frac_one_ref   One bit-exact 352x288 noise job, 16x16 blocks, one
+                      reference, 8 bits (exact, seed 481)
+netsim_frac_two_ref   One bit-exact 352x288 testsrc2 job, 32x32 blocks, two
+                      references, 8 bits (exact, seed 482)
+====================  ====================================================
+
+In the one-reference job lane 1 evaluates no candidate (Design document,
+section Lanes), and no output may carry an unknown value from it. The checks
+are those of the integer engine on this block's ports. From the first rising
+edge with ``rst_n`` low every valid and ready output (``s_axis_tready`` among
+them) and ``irq`` is known at each falling edge, and so is the payload of
+every valid. The chip enable of each RAM macro is known, and so are its write
+enable and address while it is enabled. Every flop of a register with a reset
+is known at the first read burst, and every flop is known at each trailer
+except those of ``dv/netsim/x_allowed_frac.txt`` and, in the one-reference
+scenario, ``dv/netsim/x_allowed_frac_one.txt``. Both lists hold only registers
+without a reset. The first lets off the second entry of the job queue, which
+a single job never writes. The second lets off the second reference's band
+reader, window FIFO and lane data path, the bi-prediction unit and the
+sequencer's bi record.
+
+Each check was seen to fail a run of the one-reference scenario in which an
+unknown value was forced 20 cycles after reset by a file added to the run by
+hand: on ``s_axis_tready`` (the port check), on the chip enable of the input
+FIFO's macro (the macro check) and on one flop of ``u_regs.irq_enable_reg``
+(the scan at the first read burst), each on the netlist of the figures below
+and on that of the RTL before its last changes. The scan at the trailer
+failed on 24,534 flops of the earlier netlist before the one-reference list
+was written.
+
+The figures measured by ``make netsim-frac`` on the netlist of ``make
+synth-frac`` (545,477 cells, 62,226 flops), with the two scenarios run in
+parallel, are listed below. Cycles are counted by the flop checker from the
+start of the run. Wall times include the build and were taken on a heavily
+loaded shared machine.
+
+====================  ======  =========  ===============  ======
+Scenario              Cycles  Wall time  Unknown flops    Result
+                                         at the trailer
+====================  ======  =========  ===============  ======
+netsim_frac_one_ref   54,111  1,076 s    24,396           Pass
+netsim_frac_two_ref   72,335  949 s      1,240            Pass
+====================  ======  =========  ===============  ======
+
+Every unknown flop at the trailers was of a listed register without a reset.
+The routed netlist has not been simulated.
+
+Equivalence Check
+-----------------
+
+``make equiv-frac`` proves the netlist of ``make synth-frac`` equal to the RTL
+in the steps of the integer engine's check, with ten units kept in place.
+Each unit is proved against its RTL module with the parameters that
+kme_frac_top gives it, and the flat netlist is then proved against the
+netlist by units. The settings of the jobs are given in the Tool Set-up
+document, section Equivalence Check. The kme_frac_top unit is proved with the
+unknown values of its reference as don't care, because the top leaves the
+fetch engine's field inputs open and synthesis ties them low. Its reference
+holds no other unknown value.
+
+The figures measured by ``make equiv-frac`` (17 minutes 50 seconds in all,
+units two at a time with one thread each, on a heavily loaded machine) are
+listed below.
+
+=====================  =========  ========  ========
+Step                   Wall time  Compared  Result
+                                  points
+=====================  =========  ========  ========
+Synthesis by units     314 s      \-        Done
+kme_frac_lane          276 s      1,815     Proved
+kme_window             70 s       11,084    Proved
+kme_frac_bi            49 s       48        Proved
+kme_fetch              34 s       2,383     Proved
+kme_frac_seq           29 s       324       Proved
+kme_cur_buf            27 s       6,815     Proved
+kme_frac_results       26 s       134       Proved
+kme_job_ctrl           15 s       1,365     Proved
+kme_frac_regs          12 s       1,284     Proved
+kme_frac_input         6 s        237       Proved
+kme_frac_top           6 s        19,973    Proved
+Flat netlist           465 s      151,135   Proved
+Routed netlist         \-         \-        Not run
+=====================  =========  ========  ========
+
+No routed netlist of this block existed when these figures were taken, so the
+last step has not run.
