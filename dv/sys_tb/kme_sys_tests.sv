@@ -298,13 +298,18 @@ package kme_sys_tests_pkg;
     // be accepted in that cycle. The submit meets the reset parameters, so it
     // fails the check and sets CFG_ERR.
     task reset_engine(bit frac, int cycles, string what);
-      virtual kme_tb_ctl ctl   = frac ? frac_ctl : int_ctl;
+      virtual kme_tb_ctl ctl;
       kme_tb_axil_driver axil  = frac ? frac_axil : int_axil;
       kme_tb_memory      other = frac ? int_memory : frac_memory;
       longint            bursts_before = other.bursts;
       longint            beats_before  = frac ? int_read_beats : frac_read_beats;
       longint            released;
       logic [31:0]       id;
+
+      // Chosen by if, because Verilator takes no conditional operator
+      // between two virtual interfaces
+      if (frac) ctl = frac_ctl;
+      else ctl = int_ctl;
 
       ctl.rst_n <= 0;
       tick(cycles);
