@@ -24,6 +24,8 @@ SHIPPED_LIST = 'rtl/kme.f'
 # every call, and gcc spends over ten minutes optimizing the one function that
 # results. That bench is compiled unoptimized, which costs less than it saves.
 UNOPTIMIZED = {'tb_search'}
+# Benches compiled with every job rather than one
+LARGE = {'tb_top', 'tb_frac_top', 'tb_system'}
 SHIPPED = re.compile(r'^rtl/[^/]+\.v$')
 FILES = re.compile(r'^rtl/')
 KINDS = ('line', 'branch')
@@ -36,27 +38,63 @@ def say(text):
 
 
 # -----------------------------------------------------------------------------
+# Rows and file lists
+# -----------------------------------------------------------------------------
+def select(spec):
+    """Rows of a test list, or of LIST:NAME,NAME the named rows alone."""
+    path, _, names = spec.partition(':')
+    rows = parse(path)
+    if not names:
+        return rows
+    wanted = names.split(',')
+    unknown = sorted(set(wanted) - {row['name'] for row in rows})
+    if unknown:
+        sys.exit(f'{path}: no row named {", ".join(unknown)}')
+    return [row for row in rows if row['name'] in wanted]
+
+
+def names_file(flist, name):
+    """Whether a file list, or one that it includes, names a file of this name."""
+    for line in open(flist):
+        words = line.split('//', 1)[0].split()
+        if len(words) == 2 and words[0] == '-f':
+            if names_file(words[1], name):
+                return True
+        elif len(words) == 1 and os.path.basename(words[0]) == name:
+            return True
+    return False
+
+
+# -----------------------------------------------------------------------------
 # Build and run
 # -----------------------------------------------------------------------------
-def build(bench, folder, threads, optimize):
+def build(bench, folder, threads, optimize, config):
     """Verilate, then compile with make, so that a later build with another
     job count finds its objects up to date."""
     flist, top, csrc = bench
+    # Only the code that runs every cycle is optimized. The cold code holds
+    # one coverage set-up function with a call per point (over 10,000 in a
+    # refinement lane), and gcc takes many minutes on it at -O1 but seconds
+    # at -O0.
     commands = [['verilator', '--main', '--exe', '--timing', '--assert', '--coverage-line', '--coverage-user',
                  '--x-initial', 'unique', '-Wno-fatal', '-Wno-lint', '-Wno-style',
-                 '--top-module', top, '-Mdir', folder, CONFIG, '-f', flist]
-                + csrc.split() + ['-CFLAGS', optimize],
-                ['make', '-C', folder, '-f', f'V{top}.mk', '-j', str(threads)]]
-    start = time.time()
+                 '--top-module', top, '-Mdir', folder, config, '-f', flist]
+                + csrc.split(),
+                ['make', '-C', folder, '-f', f'V{top}.mk', '-j', str(threads),
+                 f'OPT_FAST={optimize}', 'OPT_SLOW=-O0']]
     log = folder + '.log'
     code = 0
+    steps = []
     with open(log, 'w') as handle:
         for command in commands:
             handle.write(shlex.join(command) + '\n')
             handle.flush()
+            start = time.time()
             code = code or subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode
-    say(f'{"BUILT" if code == 0 else "BUILD FAILED":28s} {top:40s} {time.time() - start:7.1f} s  {log}')
-    return code == 0
+            steps.append(time.time() - start)
+    say(f'{"BUILT" if code == 0 else "BUILD FAILED":28s} {top:40s} {sum(steps):7.1f} s  {log} '
+        f'(Verilator {steps[0]:.0f} s, compiler {steps[1]:.0f} s)')
+    return code == 0, sum(steps)
 
 
 def run(row, binary, build_dir, timeout):
@@ -182,19 +220,24 @@ def missed(points, path):
 def main():
     global SHIPPED_LIST, FILES
     parser = argparse.ArgumentParser()
-    parser.add_argument('lists', nargs='+')
+    parser.add_argument('lists', nargs='+', help='test lists, each as LIST or LIST:NAME,NAME')
     parser.add_argument('--build', default='build/coverage')
     parser.add_argument('--jobs', type=int, default=os.cpu_count() or 2)
     parser.add_argument('--optimize', default='-O1')
     parser.add_argument('--timeout', type=int, default=1800)
     parser.add_argument('--exclusions', default='dv/coverage/exclusions.txt')
+    parser.add_argument('--config', default=CONFIG, help='Verilator configuration file of the coverage points')
     parser.add_argument('--target', type=float, default=90.0)
     parser.add_argument('--shipped', default=SHIPPED_LIST,
                         help='file list of the block whose RTL is measured')
     parser.add_argument('--files', default='^rtl/',
                         help='pattern of the measured files of that list')
     parser.add_argument('--cover-report', default='dv/coverage/cover_report.py',
-                        help='bin report of the functional cover points, run when tb_top is built')
+                        help='bin report of the functional cover points')
+    parser.add_argument('--cover-top', default='tb_top',
+                        help='bench whose covergroups the report reads')
+    parser.add_argument('--cover-source', default=None,
+                        help='file of those covergroups, the report\'s own default when not given')
     parser.add_argument('--merge-only', action='store_true',
                         help='report on the coverage files of an earlier run')
     args = parser.parse_args()
@@ -203,7 +246,7 @@ def main():
     for folder in ('logs', 'data', 'obj'):
         os.makedirs(os.path.join(args.build, folder), exist_ok=True)
 
-    rows = [row for path in args.lists for row in parse(path)]
+    rows = [row for spec in args.lists for row in select(spec)]
     benches = collections.defaultdict(list)
     for row in rows:
         benches[(row['flist'], row['top'], row['csrc'])].append(row)
@@ -216,21 +259,29 @@ def main():
     failures = []
     passed = known = 0
     pending = []
-    order = sorted(benches, key=lambda bench: -len(benches[bench]))
+    order = sorted(benches, key=lambda bench: (bench[1] not in LARGE, -len(benches[bench])))
+    large_build = threading.Lock()
+    build_times = {}
 
     def build_and_queue(bench):
         # Benches that share a top but not a file list build apart
         folder = os.path.join(args.build, 'obj', bench[1] + '_' + re.sub(r'\W', '_', bench[0]))
-        threads = args.jobs if bench[1] == 'tb_top' else 1
         optimize = '-O0' if bench[1] in UNOPTIMIZED else args.optimize
-        if not build(bench, folder, threads, optimize):
+        if bench[1] in LARGE:
+            # One large build at a time, to bound the compiler's memory
+            with large_build:
+                built, seconds = build(bench, folder, args.jobs, optimize, args.config)
+        else:
+            built, seconds = build(bench, folder, 1, optimize, args.config)
+        build_times[bench] = seconds
+        if not built:
             return False
         binary = os.path.join(folder, 'V' + bench[1])
         for row in sorted(benches[bench], key=lambda row: -history.get(row['name'], 0)):
             pending.append((row, pool.submit(run, row, binary, args.build, args.timeout)))
         return True
 
-    # Every build and run takes one job from one pool. The top-level bench is
+    # Every build and run takes one job from one pool. A top-level bench is
     # compiled with every job, so the runs of the small benches fill the cores
     # while it compiles.
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
@@ -269,6 +320,8 @@ def main():
         json.dump(history, open(history_path, 'w'), indent=0, sort_keys=True)
         say(f'{known} listed known issues failed and were not counted')
         say(f'{passed} passed, {len(failures)} failed')
+        say(f'Builds {sum(build_times.values()):.0f} s, runs {sum(durations.values()):.0f} s, '
+            f'summed over {len(build_times)} benches and {len(durations)} rows')
 
     # Merge, then fold the instances and benches of each point together
     merged = os.path.join(args.build, 'coverage.dat')
@@ -285,9 +338,15 @@ def main():
     missed(points, os.path.join(args.build, 'missed.txt'))
     failures += report(points, args.target)
 
-    # Functional cover points of the top-level testbench
-    if any(bench[1] == 'tb_top' for bench in benches):
-        code = subprocess.run([sys.executable, args.cover_report, merged]).returncode
+    # Functional cover points of the top-level testbench. A bench whose file
+    # list names no covergroup file has no bin to count, which is said.
+    covered = [bench for bench in benches if bench[1] == args.cover_top]
+    source = args.cover_source or 'kme_tb_cover.sv'
+    if covered and not any(names_file(bench[0], source) for bench in covered):
+        say(f'\nFunctional cover points: {args.cover_top} does not read {source}, so no bin is counted')
+    elif covered:
+        command = [sys.executable, args.cover_report] + (['--source', source] if args.cover_source else [])
+        code = subprocess.run(command + [merged]).returncode
         if code != 0:
             failures.append('functional cover points: a bin is neither hit nor waived, or the file is unreadable')
 
