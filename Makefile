@@ -15,7 +15,8 @@ FRAC_TOP_LIST  := dv/tests/frac_top.list
 SYS_TOP_LIST   := dv/tests/sys_top.list
 
 .PHONY: all check lint test test-unit test-top test-frac test-long test-verilator coverage coverage-full \
-  coverage-frac inputs model-test elab formal synth synth-frac study pnr equiv netsim mutants mutants-proofs \
+  coverage-frac inputs model-test elab formal synth synth-frac study pnr pnr-frac equiv equiv-frac netsim netsim-frac \
+  mutants mutants-proofs \
   clean
 
 all: check
@@ -27,17 +28,17 @@ check: lint test test-verilator coverage coverage-frac elab formal mutants
 # Lint: Verilator -Wall and slang on each shipped file list
 # -----------------------------------------------------------------------------
 # The refinement engine leaves the fetch engine's field ports open, because
-# FIELD = 0 removes the logic behind them, so slang's empty-connection
-# warnings are off for that list. Verilator waives the same ports in
-# rtl/lint/waivers.vlt.
+# FIELD = 0 removes the logic behind them. Its slang run passes only when each
+# warning is waived by name in rtl/lint/slang_frac_waivers.txt, and Verilator
+# waives the same ports in rtl/lint/waivers.vlt.
 lint:
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_top \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(RTL_LIST)
 	slang --top kme_top -Weverything -f rtl/kme_macros.f -f $(RTL_LIST)
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_frac_top \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(FRAC_LIST)
-	slang --top kme_frac_top -Weverything -Wno-empty-input-connection -Wno-empty-output-connection \
-	  -f rtl/kme_macros.f -f $(FRAC_LIST)
+	python3 rtl/lint/slang_check.py rtl/lint/slang_frac_waivers.txt -- \
+	  slang --top kme_frac_top -Weverything -f rtl/kme_macros.f -f $(FRAC_LIST)
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -133,12 +134,24 @@ ROUTED ?=
 equiv:
 	bash tools/equiv.sh $(BUILD)/equiv $(BUILD)/synth/kme_top.v $(ROUTED)
 
+equiv-frac:
+	bash tools/equiv.sh --top kme_frac_top $(BUILD)/equiv_frac $(BUILD)/synth_frac/kme_frac_top.v $(ROUTED)
+
 # NETLIST names the netlist to simulate: that of make synth by default, or the
 # routed one. The scenarios run from unknown values with X checks.
 NETLIST ?= $(BUILD)/synth/kme_top.v
 
 netsim: inputs
 	python3 dv/netsim/run_netsim.py --netlist $(NETLIST) --build $(BUILD)/netsim/$(notdir $(basename $(NETLIST))) \
+	  --jobs $(if $(filter $(JOBS),1),1,2) $(if $(ONLY),--only $(ONLY))
+
+# The same for the refinement engine, on the netlist of make synth-frac by
+# default
+NETLIST_FRAC = $(if $(filter command line environment,$(origin NETLIST)),$(NETLIST),$(BUILD)/synth_frac/kme_frac_top.v)
+
+netsim-frac: inputs
+	python3 dv/netsim/run_netsim.py --top kme_frac_top --netlist $(NETLIST_FRAC) \
+	  --build $(BUILD)/netsim_frac/$(notdir $(basename $(NETLIST_FRAC))) \
 	  --jobs $(if $(filter $(JOBS),1),1,2) $(if $(ONLY),--only $(ONLY))
 
 # -----------------------------------------------------------------------------
@@ -155,6 +168,19 @@ pnr: $(SYN_NETLIST)
 	$(PNR_RUN) $(BUILD)/pnr $(SYN_NETLIST)
 	python3 syn/layout_summary.py $(BUILD)/pnr > $(BUILD)/pnr/summary.txt; \
 	  status=$$?; cat $(BUILD)/pnr/summary.txt; exit $$status
+
+# The refinement engine, laid out whole with the same settings and constraints
+SYN_FRAC_NETLIST := $(BUILD)/synth_frac/kme_frac_top.v
+SYN_FRAC_INPUTS  := $(FRAC_LIST) $(wildcard rtl/*.v rtl/include/*.vh rtl/macros/*.v) syn/kme.sdc \
+                    $(wildcard tools/synth.*)
+
+$(SYN_FRAC_NETLIST): $(SYN_FRAC_INPUTS)
+	bash tools/synth.sh $(BUILD)/synth_frac $(FRAC_LIST) kme_frac_top
+
+pnr-frac: $(SYN_FRAC_NETLIST)
+	KME_DESIGN=kme_frac_top $(PNR_RUN) $(BUILD)/pnr_frac $(SYN_FRAC_NETLIST)
+	python3 syn/layout_summary.py $(BUILD)/pnr_frac kme_frac_top > $(BUILD)/pnr_frac/summary.txt; \
+	  status=$$?; cat $(BUILD)/pnr_frac/summary.txt; exit $$status
 
 mutants:
 	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) --kind sim $(if $(ROWS),--rows $(ROWS))
