@@ -96,17 +96,30 @@ random              Random sizes (heights that are not a multiple of 8), block
                     fast and slow memories and heavy backpressure
 limits              Vectors and predicted vectors at plus and minus RX and RY
 flat                Every cost ties, so every vector is 4v with SATD 0
+ties                Pictures constant down each column and a flat cost table,
+                    so the candidates of one column offset tie in every round
+                    and the earlier one must win
 white               Every sample 1023 with 64x64 blocks
 peak                The 64x64 block at 10 bits whose fractional candidates are
                     all skipped, SATD 8,380,416, costs 8,511,486 and 8,642,556
 codes               Each input check code 1 to 11 with ERR_INFO, ERR_ADDR, the
                     error trailer and the flushed trailers of two queued jobs
-tags                Beats of other tags before, inside and after a job, DROPPED
+tags                Beats of other tags before, inside and after a job, DROPPED,
+                    and in frac_tags_edges one beat of each kind (record,
+                    trailer, other type) right before and right after the
+                    job's trailer
 trailers            Integer trailers with status error, aborted and flushed
 slverr              An AXI error in mid-stripe on each source
 abort               Abort in mid-job with two jobs queued, records a prefix
 reset               Reset in mid-traffic, accesses in the first cycle after it
-withdraw            A beat withdrawn without a handshake has no effect
+reset_phases        A one-cycle reset in each phase of a job (reads issued and
+                    no record sent, refining, input trailer taken with records
+                    still to send, draining after an abort, trailer stalled on
+                    the output), with none, one or two jobs queued, then a
+                    clean job that drops the rest of the lost jobs' beats
+withdraw            A beat withdrawn without a handshake has no effect, with the
+                    input FIFO full, and in withdraw_states while no job runs
+                    and while the input is closed after the job's trailer
 queue, submit       Queue full and every submit rule
 random_init         The engine started from a random two-state image
 perf, quality       The targets of the Measured Figures section
@@ -133,6 +146,14 @@ record per block with two references, in input order, and the trailer count
 equals the records sent. After an abort or error the records are checked as a
 prefix of the model's.
 
+The drain phase of reset_phases runs as its own row, frac_reset_drain. It
+first failed in the first cycle after its one-cycle reset, where job control's
+bound checker (assertion ``a_stop_fall``) saw ``job_stop`` fall without
+``job_clear``. The fall comes from the reset, which the interface allows in any
+cycle, and the checker's reset guard was read after the clock edge had updated
+it. Every bound checker now takes its guard in two stages, and the row passes.
+frac_reset_drain_long holds the same reset low for four cycles.
+
 System Tests
 ============
 
@@ -156,37 +177,395 @@ the reset and the next ``job_clear``.
 Formal Proofs
 =============
 
-``make formal`` runs three proofs of this block beside the integer engine's,
-each by k-induction at full size with SymbiYosys, each with a planted fault
-that its proof must find. The same properties run as concurrent assertions in
-the unit benches.
+``make formal`` runs five proofs of this block beside the integer engine's
+with SymbiYosys and bitwuzla. Each is proved by k-induction at full size, each
+has a cover task that must reach its main event, and each has a planted fault
+(its folder's ``fault.txt``), applied to a copy of the RTL, that its proof
+must find. An induction that fails, a cover that is not reached and a fault
+that is missed all fail the target. Every property is written again as a
+concurrent assertion in a checker beside the proof (``<proof>_sva.sv``), which
+the benches named below bind.
 
-================  =================  ===================================================
-Proof             Unit               Property
-================  =================  ===================================================
-frac_records      kme_frac_results   Records leave in push order, none lost or
-                                     duplicated, under any backpressure, the trailer
-                                     only after every record (induction length 2)
-frac_window       kme_frac_seq       Every window read lies in its CTU's words and rows
-                                     and uses only its words, only after the CTU is
-                                     open, and releases follow the CTU's last read
-                                     (induction length 3)
-frac_input_fifo   kme_frac_input     Records that pass their checks reach the block
+The proofs and their properties are listed below.
+
+================  =================  ===================================================  ===================
+Proof             Unit               Property                                             Checker runs in
+================  =================  ===================================================  ===================
+frac_input_fifo   kme_frac_input     Records that pass their checks reach the block       unit_frac_input
                                      register in order, none lost or duplicated, at
                                      most 128 held, TREADY low outside a running job
-                                     (induction length 3)
-================  =================  ===================================================
+frac_seq_records  kme_frac_seq       Each block taken gives, in order, the uni record of  unit_frac_seq,
+                                     reference 0, that of reference 1 and the bi record   frac_top, sys_top
+                                     (the last two with two references only), each with
+                                     the block's position and flags, none lost or
+                                     duplicated, and the sequencer is idle only once
+                                     every block taken has pushed its records
+frac_bi_pair      kme_frac_lane x2,  Both lanes hand over the final tile of the same      frac_top, sys_top
+                  kme_frac_bi        slot in the same cycle, IL + 1 cycles after the
+                                     slot, with the slot's frame flags and row mask, and
+                                     the bi unit gives one result per final pass, summed
+                                     over exactly the pass's tiles, with the vector cost
+                                     taken at its last tile
+frac_records      kme_frac_results   Records leave in push order, none lost or            unit_frac_results
+                                     duplicated, under any backpressure, the trailer
+                                     only after every record
+frac_window       kme_frac_seq       Every window read lies in its CTU's words and rows   unit_frac_seq
+                                     and uses only its words, only after the CTU is
+                                     open, and releases follow the CTU's last read
+================  =================  ===================================================  ===================
 
-The window proof reaches no release within its cover depth, because the first
-CTU needs at least 1,088 slots, so the release path is covered by the proof
-and the simulation checks only.
+Together the first four follow a record from the input FIFO to the output
+stream: the input proof up to the block register, the sequencer proof from
+the block register to the record pushes, the pair proof for the bi record's
+tiles and the results proof from the pushes to the stream.
+
+The depth of each proof, its planted fault and the time of each task in
+``make formal`` are listed below. The proof depth is that of the base case,
+from reset, and the induction length is the number of steps that the
+induction needed. The cover depth is the bound of the cover search.
+
+================  =====  =========  =====  ==========================================  ========================
+Proof             Depth  Induction  Cover  Planted fault (found by)                    Time: proof, cover,
+                                                                                       fault
+================  =====  =========  =====  ==========================================  ========================
+frac_input_fifo   12     3          16     A record bypasses the RAM while an older     16 s, 7 s, 13 s
+                                           one is still read from it (a_counts)
+frac_seq_records  32     4          40     A quarter decision leaves a reference 1      30 s, 176 s, 174 s
+                                           record behind with one reference
+                                           (a_one_ref)
+frac_bi_pair      14     11         24     The final pass's last flag leaves the lane   31 s, 7 s, 11 s
+                                           one stage ahead of its tile (a_fin_frame)
+frac_records      6      2          30     A record leaves the FIFO while the beat      11 s, 6 s, 4 s
+                                           ahead still waits (a_held_level)
+frac_window       5      3          32     A CTU opens while the guard's mid still      21 s, 120 s, 2 s
+                                           equals its last word (a_open_intake)
+================  =====  =========  =====  ==========================================  ========================
+
+The proofs rest on the abstractions and assumptions below. Each assumption is
+asserted in every run of the benches that bind its checker.
+
+- The window and sequencer record proofs leave the tile grid of every block
+  free (the geometry's last tile column and row are cut points), so a block
+  of one tile can close a CTU within the cover depth. Every grid that the
+  geometry forms is one of the free values, so both proofs hold for the
+  sequencer as it is. The first CTU otherwise needs at least 1,088 slots, and
+  the window proof's cover reached no release. Its covers now reach a release
+  with both guard releases (step 30), a row release (step 27) and a read of
+  the next CTU after a release (step 28).
+- The sequencer record proof takes the decisions as free inputs. It assumes
+  that the bi unit reports once for each final pass, after the pass's last
+  slot reaches the lanes, which the pair proof shows, and that
+  ``job_clear`` comes only while the sequencer is idle, which job control
+  keeps. ``frac_seq_records_sva.sv`` asserts both in every run.
+- The pair proof replaces the interpolator and the SATD unit with stand-ins
+  (``frac_bi_pair_stubs.sv``) that keep the units' valid pipelines and
+  latencies, which the units' own checkers assert in every run. The stand-in
+  interpolator passes a slot number carried in the region, and the stand-in
+  SATD unit gives 1 for each tile. It assumes that a final slot without
+  ``ln_first`` comes only inside a final pass, which ``kme_frac_bi_sva.sv``
+  asserts at the bi unit's input.
+
+Completion Bound
+================
+
+The completion bound of the design document is checked in every run of the
+top-level and system benches by ``rtl/sva/kme_frac_bound_sva.sv``, with its
+three environment limits. The checker's log line gives the blocks checked and
+the least slack. In the top-level and system rows of ``make test-frac`` the
+checkers saw 82,256 and 26,333 blocks, with a least slack of 2 and 1 cycles.
+In frac_codes_a the least slack fell on the first block of a job, which finds
+the engine empty and whose latency A counts every stage of its path.
 
 Mutants
 =======
 
 Rows 97 to 126 of the mutant table are this block's, drawn once with shuf
 across its units, 15 in control logic and 15 in the datapath. They join
-``make mutants`` with the units' own tests.
+``make mutants`` with the units' own tests. Rows 103 and 122 change reset
+values of the record input that frame start reloads before the input opens,
+so no test can see them, and ``make mutants-proofs`` proves each equivalent
+instead from a start state shared by both copies (dv/mutants/README.rst,
+section Tests and Proofs).
+
+Functional Cover Points
+=======================
+
+Covergroups in ``dv/frac_tb/kme_frac_tb_cover.sv`` are instantiated in the
+top-level bench. They sample the scoreboard's jobs when each trailer is
+accepted, the handshakes of the input and output streams, and a few ports of
+the record input and sequencer instances (``job_clear``, ``job_stop``,
+``prm_in_tag``, ``prm_two_ref``, ``blk_valid``, ``blk_ready``,
+``in_err_valid``, ``in_err_code``, ``ln_slot``, ``ln_round_end``, ``ln_cand``,
+``dec_valid``, ``rec_valid``). The search facts of each uni record (the
+winning candidate, the ties kept by an earlier candidate and the directions
+that the window rule blocks) come from the scoreboard's own search with the
+model's direct functions, never from the design. A direction is blocked when
+the half-sample step along one axis with that sign fails the window rule,
+because the rule has one margin for each sign and axis. The covergroups use
+plain coverpoints and crosses only.
+
+The covergroups and the events that sample them are listed below.
+
+================  =========================================  ==========================
+Covergroup        Sampled                                    Bins
+================  =========================================  ==========================
+cg_frac_phase     Each uni record, at the job's trailer      Reference x quarter phase
+                                                             of x x quarter phase of y
+cg_frac_skip      Each uni record, once per blocked          Reference x no direction
+                  direction with FEDGE set, or once with     with FEDGE clear, left,
+                  none blocked and FEDGE clear               right, up or down with
+                                                             FEDGE set
+cg_frac_corner    Each uni record with FEDGE set and two     Left and up, right and up,
+                  adjacent directions blocked                left and down, right and
+                                                             down
+cg_frac_clamp     Each uni record, once per window edge      Reference x left, right,
+                  that clamps the region of a tile           top, bottom
+cg_frac_uni       Each uni record                            Reference x winning round:
+                                                             center, half, quarter
+cg_frac_bi        Each bi record                             Bi cost below the lower
+                                                             uni cost, equal to it, up
+                                                             to the higher, above it
+cg_frac_tie       Each uni record, once per kind of tie      Kept center against a half
+                  with the winner                            or quarter candidate, kept
+                                                             half against a half or
+                                                             quarter candidate, kept
+                                                             quarter against a quarter
+                                                             candidate
+cg_frac_wait      Each round 1 decision of a block after     Ready, waiting
+                  the first of its job
+cg_frac_trailer   Each trailer accepted                      Done, error by a read,
+                                                             error by an input check,
+                                                             aborted, flushed by the
+                                                             input, flushed in the queue
+cg_frac_code      Each ``in_err_valid`` pulse                Check codes 1 to 11
+cg_frac_tags      Each beat of another tag taken by a job    Before the job's first
+                                                             record, among its records,
+                                                             after its last record x
+                                                             record, trailer, other type
+cg_frac_after     Each beat of a tag of no accepted job      Waiting
+                  that waits after a job's trailer
+cg_frac_pressure  Each output beat accepted                  Cycles stalled 0, 1, 2 to
+                                                             15, 16 or more x input
+                                                             FIFO with room or full
+cg_frac_reset     Each reset while a job runs                Phase, jobs queued 0 to 2,
+                                                             reads in flight or none
+cg_frac_withdraw  Each beat withdrawn without a handshake    Input full, input closed,
+                                                             no job running
+================  =========================================  ==========================
+
+A region is clamped at an edge when the origin of some tile of the block
+(tile x + vx - 4, tile y + vy - 4) lies outside the window range of the region
+origin, from x0 - RX to x0 + 48 + RX and from y0 - RY to y0 + 48 + RY. The
+input FIFO is full when the records with the job's tag that the input took,
+less those handed to the sequencer on ``blk_valid`` and ``blk_ready``, reach
+128 in the stall or in the cycle of the beat. A round 1 decision is waiting
+when fewer records have left the sequencer on ``rec_valid`` than the blocks
+decided in round 2 before it owe. The phase of a reset is that of the cycle
+before the first reset cycle, taken by the first rule below that holds.
+
+==========  ===============================================================
+Phase       Rule
+==========  ===============================================================
+trailer     The trailer is offered on the output stream
+drain       ``job_stop`` is high
+input_done  The job's input trailer was taken
+start       No record of the job has been sent
+refine      Any other case
+==========  ===============================================================
+
+The simulator prints no covergroup report, so the cover module also counts
+every sample under the bin's full name, in the form that the report reads
+from Verilator's coverage file (cross bins joined by ``_x_``), and prints one
+``COVER`` line per bin at the end of each run.
+``dv/coverage/cover_report.py`` sums these lines over the logs with
+``--logs``, or reads Verilator's coverage file with ``--source
+kme_frac_tb_cover.sv``, and fails when a bin is neither hit nor waived in
+``dv/coverage/cover_waivers.txt``.
+
+.. code-block:: sh
+
+   python3 dv/coverage/cover_report.py --logs BUILD/logs/frac_*.log
+
+One bin is waived. The quarter round of a block waits until the block before
+it has pushed every record, but the next block's round 1 takes 9 slots a tile
+and its decision 12 cycles more, which is longer than the bi unit needs after
+the final pass. In every run of the list, measured once with a count that the
+bench does not keep, each bi record was pushed at least 6 cycles before that
+decision, so ``cg_frac_wait.cp_state.waiting`` is not reached. The system bench carries no cover points, because every bin is
+reached by the top-level bench, whose input source also stands for the
+integer engine's withdrawn beats and tags.
+
+The hits below were read by the report script from the ``COVER`` lines of
+the simulator's logs of every passing row of ``dv/tests/frac_top.list``, each
+run once on its seed (make test-frac). The logs of the two listed known issues
+(frac_reset_drain and frac_burst_b8_input_wait) were left out. Record bins
+count uni or bi records, tie bins count ties with the winner, trailer bins
+count trailers, code bins count input failures and pressure bins count output
+beats. The bins and their hits are listed below.
+
+================  =======================================  ==========  =======
+Covergroup        Bin                                            Hits  State
+================  =======================================  ==========  =======
+cg_frac_after     cp_position.waiting                               9  hit
+cg_frac_bi        cp_outcome.above                              58005  hit
+cg_frac_bi        cp_outcome.below                               4507  hit
+cg_frac_bi        cp_outcome.between                             3596  hit
+cg_frac_bi        cp_outcome.equal                                116  hit
+cg_frac_clamp     cp_edge.bottom                                  317  hit
+cg_frac_clamp     cp_edge.left                                    279  hit
+cg_frac_clamp     cp_edge.right                                   288  hit
+cg_frac_clamp     cp_edge.top                                     330  hit
+cg_frac_clamp     cp_lane.ref0                                    776  hit
+cg_frac_clamp     cp_lane.ref1                                    438  hit
+cg_frac_clamp     x_lane_edge.ref0_x_bottom                       177  hit
+cg_frac_clamp     x_lane_edge.ref0_x_left                         203  hit
+cg_frac_clamp     x_lane_edge.ref0_x_right                        195  hit
+cg_frac_clamp     x_lane_edge.ref0_x_top                          201  hit
+cg_frac_clamp     x_lane_edge.ref1_x_bottom                       140  hit
+cg_frac_clamp     x_lane_edge.ref1_x_left                          76  hit
+cg_frac_clamp     x_lane_edge.ref1_x_right                         93  hit
+cg_frac_clamp     x_lane_edge.ref1_x_top                          129  hit
+cg_frac_code      cp_code.aborted                                   2  hit
+cg_frac_code      cp_code.block                                     1  hit
+cg_frac_code      cp_code.count                                     1  hit
+cg_frac_code      cp_code.early                                     1  hit
+cg_frac_code      cp_code.error                                     2  hit
+cg_frac_code      cp_code.extra                                     1  hit
+cg_frac_code      cp_code.format                                    1  hit
+cg_frac_code      cp_code.pmv                                       1  hit
+cg_frac_code      cp_code.position                                  1  hit
+cg_frac_code      cp_code.ref_sel                                   1  hit
+cg_frac_code      cp_code.vector                                    1  hit
+cg_frac_corner    cp_corner.left_down                              77  hit
+cg_frac_corner    cp_corner.left_up                                79  hit
+cg_frac_corner    cp_corner.right_down                             77  hit
+cg_frac_corner    cp_corner.right_up                               79  hit
+cg_frac_phase     cp_fx.h0                                     118704  hit
+cg_frac_phase     cp_fx.h1                                       4225  hit
+cg_frac_phase     cp_fx.h2                                       7176  hit
+cg_frac_phase     cp_fx.h3                                       4217  hit
+cg_frac_phase     cp_fy.v0                                     120238  hit
+cg_frac_phase     cp_fy.v1                                       3873  hit
+cg_frac_phase     cp_fy.v2                                       6825  hit
+cg_frac_phase     cp_fy.v3                                       3386  hit
+cg_frac_phase     cp_lane.ref0                                  68098  hit
+cg_frac_phase     cp_lane.ref1                                  66224  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v0                   58714  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v1                     246  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v2                     483  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v3                     233  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v0                     395  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v1                     786  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v2                     576  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v3                     624  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v0                     696  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v1                     489  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v2                    2138  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v3                     472  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v0                     592  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v1                     622  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v2                     514  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v3                     518  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v0                   58380  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v1                     172  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v2                     346  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v3                     130  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v0                     412  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v1                     504  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v2                     492  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v3                     436  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v0                     680  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v1                     418  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v2                    1802  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v3                     481  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v0                     369  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v1                     636  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v2                     474  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v3                     492  hit
+cg_frac_pressure  cp_cycles.long_run                              100  hit
+cg_frac_pressure  cp_cycles.none                               191232  hit
+cg_frac_pressure  cp_cycles.one                                  7182  hit
+cg_frac_pressure  cp_cycles.short_run                            2686  hit
+cg_frac_pressure  cp_input.full                                190139  hit
+cg_frac_pressure  cp_input.room                                 11061  hit
+cg_frac_pressure  x_cycles_input.long_run_x_full                   43  hit
+cg_frac_pressure  x_cycles_input.long_run_x_room                   57  hit
+cg_frac_pressure  x_cycles_input.none_x_full                   182702  hit
+cg_frac_pressure  x_cycles_input.none_x_room                     8530  hit
+cg_frac_pressure  x_cycles_input.one_x_full                      5440  hit
+cg_frac_pressure  x_cycles_input.one_x_room                      1742  hit
+cg_frac_pressure  x_cycles_input.short_run_x_full                1954  hit
+cg_frac_pressure  x_cycles_input.short_run_x_room                 732  hit
+cg_frac_reset     cp_phase.drain                                    1  hit
+cg_frac_reset     cp_phase.input_done                               1  hit
+cg_frac_reset     cp_phase.refine                                   2  hit
+cg_frac_reset     cp_phase.start                                    1  hit
+cg_frac_reset     cp_phase.trailer                                  1  hit
+cg_frac_reset     cp_queued.none                                    2  hit
+cg_frac_reset     cp_queued.one                                     2  hit
+cg_frac_reset     cp_queued.two                                     2  hit
+cg_frac_reset     cp_reads.idle                                     1  hit
+cg_frac_reset     cp_reads.in_flight                                5  hit
+cg_frac_skip      cp_lane.ref0                                  68902  hit
+cg_frac_skip      cp_lane.ref1                                  66647  hit
+cg_frac_skip      cp_state.down_set                               624  hit
+cg_frac_skip      cp_state.left_set                               549  hit
+cg_frac_skip      cp_state.none_clear                          133189  hit
+cg_frac_skip      cp_state.right_set                              556  hit
+cg_frac_skip      cp_state.up_set                                 631  hit
+cg_frac_skip      x_lane_state.ref0_x_down_set                    364  hit
+cg_frac_skip      x_lane_state.ref0_x_left_set                    389  hit
+cg_frac_skip      x_lane_state.ref0_x_none_clear                67391  hit
+cg_frac_skip      x_lane_state.ref0_x_right_set                   390  hit
+cg_frac_skip      x_lane_state.ref0_x_up_set                      368  hit
+cg_frac_skip      x_lane_state.ref1_x_down_set                    260  hit
+cg_frac_skip      x_lane_state.ref1_x_left_set                    160  hit
+cg_frac_skip      x_lane_state.ref1_x_none_clear                65798  hit
+cg_frac_skip      x_lane_state.ref1_x_right_set                   166  hit
+cg_frac_skip      x_lane_state.ref1_x_up_set                      263  hit
+cg_frac_tags      cp_kind.other                                    13  hit
+cg_frac_tags      cp_kind.record                                 4996  hit
+cg_frac_tags      cp_kind.trailer                                  70  hit
+cg_frac_tags      cp_position.after_records                         3  hit
+cg_frac_tags      cp_position.leading                            5044  hit
+cg_frac_tags      cp_position.middle                               32  hit
+cg_frac_tags      x_position_kind.after_records_x_other             1  hit
+cg_frac_tags      x_position_kind.after_records_x_record            1  hit
+cg_frac_tags      x_position_kind.after_records_x_trailer           1  hit
+cg_frac_tags      x_position_kind.leading_x_other                   7  hit
+cg_frac_tags      x_position_kind.leading_x_record               4977  hit
+cg_frac_tags      x_position_kind.leading_x_trailer                60  hit
+cg_frac_tags      x_position_kind.middle_x_other                    5  hit
+cg_frac_tags      x_position_kind.middle_x_record                  18  hit
+cg_frac_tags      x_position_kind.middle_x_trailer                  9  hit
+cg_frac_tie       cp_kind.center_half                            1258  hit
+cg_frac_tie       cp_kind.center_quarter                         1772  hit
+cg_frac_tie       cp_kind.half_half                               862  hit
+cg_frac_tie       cp_kind.half_quarter                           1485  hit
+cg_frac_tie       cp_kind.quarter_quarter                        1723  hit
+cg_frac_trailer   cp_status.aborted                                 1  hit
+cg_frac_trailer   cp_status.done                                   73  hit
+cg_frac_trailer   cp_status.error_input                            13  hit
+cg_frac_trailer   cp_status.error_read                              3  hit
+cg_frac_trailer   cp_status.flushed_input                           1  hit
+cg_frac_trailer   cp_status.flushed_queued                         29  hit
+cg_frac_uni       cp_lane.ref0                                  68098  hit
+cg_frac_uni       cp_lane.ref1                                  66224  hit
+cg_frac_uni       cp_round.center                              117094  hit
+cg_frac_uni       cp_round.half                                  6145  hit
+cg_frac_uni       cp_round.quarter                              11083  hit
+cg_frac_uni       x_lane_round.ref0_x_center                    58714  hit
+cg_frac_uni       x_lane_round.ref0_x_half                       3317  hit
+cg_frac_uni       x_lane_round.ref0_x_quarter                    6067  hit
+cg_frac_uni       x_lane_round.ref1_x_center                    58380  hit
+cg_frac_uni       x_lane_round.ref1_x_half                       2828  hit
+cg_frac_uni       x_lane_round.ref1_x_quarter                    5016  hit
+cg_frac_wait      cp_state.ready                                68195  hit
+cg_frac_wait      cp_state.waiting                                  0  waived
+cg_frac_withdraw  cp_state.closed                                   1  hit
+cg_frac_withdraw  cp_state.full                                     2  hit
+cg_frac_withdraw  cp_state.idle                                    12  hit
+================  =======================================  ==========  =======
 
 Coverage
 ========
@@ -194,3 +573,112 @@ Coverage
 ``make coverage-frac`` builds the unit benches of this block in Verilator and
 measures line and branch coverage of its own RTL files (``rtl/kme_frac_*.v``).
 The shared units keep their figures from ``make coverage``.
+
+Netlist Tests
+=============
+
+The netlist runs and the equivalence check of this block run outside
+continuous integration, by ``make netsim-frac`` and ``make equiv-frac``. They
+take the netlist of ``make synth-frac`` unless ``NETLIST`` or ``ROUTED`` names
+another.
+
+Netlist Simulation
+------------------
+
+``make netsim-frac`` runs the top-level bench (``dv/frac_tb``) on a gate-level
+netlist in the same way as the integer engine's netlist runs (Test Plan,
+section Netlist Tests): kit cell models without timing, the project's RAM
+macro models, four states from unknown values and no random start. Records and
+trailers are checked against the model as in the RTL runs, and the bound
+checkers of ``rtl/sva`` and ``dv/formal`` do not run. The scenarios are listed
+below.
+
+====================  ====================================================
+Scenario              Job
+====================  ====================================================
+netsim_frac_one_ref   One bit-exact 352x288 noise job, 16x16 blocks, one
+                      reference, 8 bits (exact, seed 481)
+netsim_frac_two_ref   One bit-exact 352x288 testsrc2 job, 32x32 blocks, two
+                      references, 8 bits (exact, seed 482)
+====================  ====================================================
+
+In the one-reference job lane 1 evaluates no candidate (Design document,
+section Lanes), and no output may carry an unknown value from it. The checks
+are those of the integer engine on this block's ports. From the first rising
+edge with ``rst_n`` low every valid and ready output (``s_axis_tready`` among
+them) and ``irq`` is known at each falling edge, and so is the payload of
+every valid. The chip enable of each RAM macro is known, and so are its write
+enable and address while it is enabled. Every flop of a register with a reset
+is known at the first read burst, and every flop is known at each trailer
+except those of ``dv/netsim/x_allowed_frac.txt`` and, in the one-reference
+scenario, ``dv/netsim/x_allowed_frac_one.txt``. Both lists hold only registers
+without a reset. The first lets off the second entry of the job queue, which
+a single job never writes. The second lets off the second reference's band
+reader, window FIFO and lane data path, the bi-prediction unit and the
+sequencer's bi record.
+
+Each check was seen to fail a run of the one-reference scenario in which an
+unknown value was forced 20 cycles after reset by a file added to the run by
+hand: on ``s_axis_tready`` (the port check), on the chip enable of the input
+FIFO's macro (the macro check) and on one flop of ``u_regs.irq_enable_reg``
+(the scan at the first read burst), each on the netlist of the figures below
+and on that of the RTL before its last changes. The scan at the trailer
+failed on 24,534 flops of the earlier netlist before the one-reference list
+was written.
+
+The figures measured by ``make netsim-frac`` on the netlist of ``make
+synth-frac`` (545,477 cells, 62,226 flops), with the two scenarios run in
+parallel, are listed below. Cycles are counted by the flop checker from the
+start of the run. Wall times include the build and were taken on a heavily
+loaded shared machine.
+
+====================  ======  =========  ===============  ======
+Scenario              Cycles  Wall time  Unknown flops    Result
+                                         at the trailer
+====================  ======  =========  ===============  ======
+netsim_frac_one_ref   54,111  1,076 s    24,396           Pass
+netsim_frac_two_ref   72,335  949 s      1,240            Pass
+====================  ======  =========  ===============  ======
+
+Every unknown flop at the trailers was of a listed register without a reset.
+The routed netlist has not been simulated.
+
+Equivalence Check
+-----------------
+
+``make equiv-frac`` proves the netlist of ``make synth-frac`` equal to the RTL
+in the steps of the integer engine's check, with ten units kept in place.
+Each unit is proved against its RTL module with the parameters that
+kme_frac_top gives it, and the flat netlist is then proved against the
+netlist by units. The settings of the jobs are given in the Tool Set-up
+document, section Equivalence Check. The kme_frac_top unit is proved with the
+unknown values of its reference as don't care, because the top leaves the
+fetch engine's field inputs open and synthesis ties them low. Its reference
+holds no other unknown value.
+
+The figures measured by ``make equiv-frac`` (17 minutes 50 seconds in all,
+units two at a time with one thread each, on a heavily loaded machine) are
+listed below.
+
+=====================  =========  ========  ========
+Step                   Wall time  Compared  Result
+                                  points
+=====================  =========  ========  ========
+Synthesis by units     314 s      \-        Done
+kme_frac_lane          276 s      1,815     Proved
+kme_window             70 s       11,084    Proved
+kme_frac_bi            49 s       48        Proved
+kme_fetch              34 s       2,383     Proved
+kme_frac_seq           29 s       324       Proved
+kme_cur_buf            27 s       6,815     Proved
+kme_frac_results       26 s       134       Proved
+kme_job_ctrl           15 s       1,365     Proved
+kme_frac_regs          12 s       1,284     Proved
+kme_frac_input         6 s        237       Proved
+kme_frac_top           6 s        19,973    Proved
+Flat netlist           465 s      151,135   Proved
+Routed netlist         \-         \-        Not run
+=====================  =========  ========  ========
+
+No routed netlist of this block existed when these figures were taken, so the
+last step has not run.

@@ -38,8 +38,12 @@ module kme_frac_bound_sva (
   localparam int ALONE_ONE = 34;
   localparam int ALONE_TWO = 49;
 
+  bit rst_n_seen = 1'b0;
   bit past_rst_n = 1'b0;
-  always @(posedge clk) past_rst_n <= rst_n;
+  always @(posedge clk) begin
+    rst_n_seen <= rst_n;
+    past_rst_n <= rst_n && rst_n_seen;
+  end
 
   wire        two_ref = job_active[`KME_FJ_TWO_REF];
   wire [12:0] width = job_active[`KME_FJ_WIDTH];
@@ -110,29 +114,61 @@ module kme_frac_bound_sva (
     longint period;
   } pending_t;
 
-  pending_t pending[$];
-  int       in_records;
-  int       out_records;
-  longint   owed;
+  typedef pending_t pending_queue_t[$];
 
-  wire record_out = m_axis_tvalid && m_axis_tready && !m_axis_tlast;
+  // Blocks not yet left, oldest first
+  pending_queue_t pending;
+
+  int             in_records;
+  int             out_records;
+  longint         owed;
+
+  // Blocks leave in order, so a late block is caught once it is the oldest.
+  // A job that stops leaves its FIFO's blocks behind until the next frame
+  // start, so the bound rests from job_stop to job_clear. The oldest block's
+  // slack is taken before the queue moves, into a register that the
+  // assertion reads.
+  logic           stopped_reg;
+  logic           late_reg;
+  longint         used_reg;
+  longint         checked = 0;
+  longint         least_slack = -1;
+
+  wire            record_out = m_axis_tvalid && m_axis_tready && !m_axis_tlast;
 
   always @(posedge clk) begin
     int     t;
     longint period;
     longint owed_next;
+    longint used;
+    longint slack;
+
+    // Slack of the oldest block
+    late_reg <= 1'b0;
+    if (rst_n && !job_clear && !job_stop && !stopped_reg && pending.size() != 0) begin
+      used  = (cycle - pending[0].start) - (stalls - pending[0].start_stalls);
+      slack = pending[0].budget - used;
+      late_reg <= slack < 0;
+      used_reg <= used;
+      if (least_slack < 0 || slack < least_slack) least_slack <= slack;
+    end
+
+    // Queue of blocks
     if (!rst_n || job_clear) begin
       pending.delete();
       in_records  <= 0;
       out_records <= 0;
       owed        <= 0;
+      stopped_reg <= 1'b0;
     end else begin
+      if (job_stop) stopped_reg <= 1'b1;
       owed_next = owed;
       if (record_out && pending.size() != 0) begin
         if (out_records == (two_ref ? 2 : 0)) begin
           owed_next = owed_next - pending[0].period;
           pending.pop_front();
           out_records <= 0;
+          if (!job_stop && !stopped_reg) checked <= checked + 1;
         end else begin
           out_records <= out_records + 1;
         end
@@ -141,13 +177,11 @@ module kme_frac_bound_sva (
         if (!two_ref || in_records == 1) begin
           t = tiles(int'(s_axis_tdata[43:32]), int'(s_axis_tdata[55:44]));
           period = two_ref ? 18 * t + PERIOD_TWO : 17 * t + PERIOD_ONE;
-          pending.push_back('{
-              start: cycle,
-              start_stalls: stalls,
+          pending.push_back(
+              '{start: cycle, start_stalls: stalls,
               budget: owed_next + (two_ref ? 18 * t + ALONE_TWO : 17 * t + ALONE_ONE),
-              period: period
-          });
-          owed_next  = owed_next + period;
+              period: period});
+          owed_next = owed_next + period;
           in_records <= 0;
         end else begin
           in_records <= in_records + 1;
@@ -157,38 +191,8 @@ module kme_frac_bound_sva (
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Completion bound of the oldest block, in cycles without a stall
-  // ---------------------------------------------------------------------------
-  // Blocks leave in order, so a late block is caught once it is the oldest.
-  // A job that stops leaves its FIFO's blocks behind until the next frame
-  // start, so the bound rests from job_stop to job_clear. The slack is taken
-  // at each clock edge into a register, which the assertion reads.
-  logic   stopped_reg;
-  logic   late_reg;
-  longint used_reg;
-  longint checked = 0;
-  longint least_slack = -1;
-
-  always @(posedge clk) begin
-    longint used;
-    longint slack;
-    late_reg <= 1'b0;
-    if (!rst_n || job_clear) begin
-      stopped_reg <= 1'b0;
-    end else if (job_stop) begin
-      stopped_reg <= 1'b1;
-    end else if (!stopped_reg && pending.size() != 0) begin
-      used  = (cycle - pending[0].start) - (stalls - pending[0].start_stalls);
-      slack = pending[0].budget - used;
-      late_reg <= slack < 0;
-      used_reg <= used;
-      if (least_slack < 0 || slack < least_slack) least_slack <= slack;
-      if (record_out && out_records == (two_ref ? 2 : 0)) checked <= checked + 1;
-    end
-  end
-
-  final $display("completion bound: %0d blocks checked, least slack %0d cycles", checked, least_slack);
+  final
+    $display("completion bound: %0d blocks checked, least slack %0d cycles", checked, least_slack);
 
   a_block_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) !late_reg)
