@@ -391,8 +391,7 @@ of the bench with ``--coverage-user`` ran every row of the list but
 frac_random_init, whose random start needs the simulator's own option. The
 coverage files of its passing rows give the same 158 bins hit and the one
 waived bin, and in nine rows compared bin by bin the counts of the coverage
-file equal the ``COVER`` lines of the same run. That build also passes
-frac_reset_drain.
+file equal the ``COVER`` lines of the same run.
 
 One bin is waived. The quarter round of a block waits until the block before
 it has pushed every record, but the next block's round 1 takes 9 slots a tile
@@ -405,8 +404,8 @@ integer engine's withdrawn beats and tags.
 
 The hits below were read by the report script from the ``COVER`` lines of
 the simulator's logs of every passing row of ``dv/tests/frac_top.list``, each
-run once on its seed (make test-frac). The logs of the two listed known issues
-(frac_reset_drain and frac_burst_b8_input_wait) were left out. Record bins
+run once on its seed (make test-frac). The log of the listed known issue
+frac_burst_b8_input_wait was left out. Record bins
 count uni or bi records, tie bins count ties with the winner, trailer bins
 count trailers, code bins count input failures and pressure bins count output
 beats. The bins and their hits are listed below.
@@ -415,24 +414,24 @@ beats. The bins and their hits are listed below.
 Covergroup        Bin                                            Hits  State
 ================  =======================================  ==========  =======
 cg_frac_after     cp_position.waiting                               9  hit
-cg_frac_bi        cp_outcome.above                              58005  hit
-cg_frac_bi        cp_outcome.below                               4507  hit
-cg_frac_bi        cp_outcome.between                             3596  hit
+cg_frac_bi        cp_outcome.above                              58009  hit
+cg_frac_bi        cp_outcome.below                               4593  hit
+cg_frac_bi        cp_outcome.between                             3634  hit
 cg_frac_bi        cp_outcome.equal                                116  hit
-cg_frac_clamp     cp_edge.bottom                                  317  hit
-cg_frac_clamp     cp_edge.left                                    279  hit
-cg_frac_clamp     cp_edge.right                                   288  hit
-cg_frac_clamp     cp_edge.top                                     330  hit
-cg_frac_clamp     cp_lane.ref0                                    776  hit
-cg_frac_clamp     cp_lane.ref1                                    438  hit
-cg_frac_clamp     x_lane_edge.ref0_x_bottom                       177  hit
-cg_frac_clamp     x_lane_edge.ref0_x_left                         203  hit
-cg_frac_clamp     x_lane_edge.ref0_x_right                        195  hit
-cg_frac_clamp     x_lane_edge.ref0_x_top                          201  hit
-cg_frac_clamp     x_lane_edge.ref1_x_bottom                       140  hit
-cg_frac_clamp     x_lane_edge.ref1_x_left                          76  hit
-cg_frac_clamp     x_lane_edge.ref1_x_right                         93  hit
-cg_frac_clamp     x_lane_edge.ref1_x_top                          129  hit
+cg_frac_clamp     cp_edge.bottom                                  325  hit
+cg_frac_clamp     cp_edge.left                                    284  hit
+cg_frac_clamp     cp_edge.right                                   295  hit
+cg_frac_clamp     cp_edge.top                                     334  hit
+cg_frac_clamp     cp_lane.ref0                                    786  hit
+cg_frac_clamp     cp_lane.ref1                                    452  hit
+cg_frac_clamp     x_lane_edge.ref0_x_bottom                       180  hit
+cg_frac_clamp     x_lane_edge.ref0_x_left                         206  hit
+cg_frac_clamp     x_lane_edge.ref0_x_right                        198  hit
+cg_frac_clamp     x_lane_edge.ref0_x_top                          202  hit
+cg_frac_clamp     x_lane_edge.ref1_x_bottom                       145  hit
+cg_frac_clamp     x_lane_edge.ref1_x_left                          78  hit
+cg_frac_clamp     x_lane_edge.ref1_x_right                         97  hit
+cg_frac_clamp     x_lane_edge.ref1_x_top                          132  hit
 cg_frac_code      cp_code.aborted                                   2  hit
 cg_frac_code      cp_code.block                                     1  hit
 cg_frac_code      cp_code.count                                     1  hit
@@ -444,131 +443,131 @@ cg_frac_code      cp_code.pmv                                       1  hit
 cg_frac_code      cp_code.position                                  1  hit
 cg_frac_code      cp_code.ref_sel                                   1  hit
 cg_frac_code      cp_code.vector                                    1  hit
-cg_frac_corner    cp_corner.left_down                              77  hit
+cg_frac_corner    cp_corner.left_down                              78  hit
 cg_frac_corner    cp_corner.left_up                                79  hit
-cg_frac_corner    cp_corner.right_down                             77  hit
+cg_frac_corner    cp_corner.right_down                             78  hit
 cg_frac_corner    cp_corner.right_up                               79  hit
-cg_frac_phase     cp_fx.h0                                     118704  hit
-cg_frac_phase     cp_fx.h1                                       4225  hit
-cg_frac_phase     cp_fx.h2                                       7176  hit
-cg_frac_phase     cp_fx.h3                                       4217  hit
-cg_frac_phase     cp_fy.v0                                     120238  hit
-cg_frac_phase     cp_fy.v1                                       3873  hit
-cg_frac_phase     cp_fy.v2                                       6825  hit
-cg_frac_phase     cp_fy.v3                                       3386  hit
-cg_frac_phase     cp_lane.ref0                                  68098  hit
-cg_frac_phase     cp_lane.ref1                                  66224  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v0                   58714  hit
+cg_frac_phase     cp_fx.h0                                     118731  hit
+cg_frac_phase     cp_fx.h1                                       4286  hit
+cg_frac_phase     cp_fx.h2                                       7300  hit
+cg_frac_phase     cp_fx.h3                                       4261  hit
+cg_frac_phase     cp_fy.v0                                     120260  hit
+cg_frac_phase     cp_fy.v1                                       3936  hit
+cg_frac_phase     cp_fy.v2                                       6949  hit
+cg_frac_phase     cp_fy.v3                                       3433  hit
+cg_frac_phase     cp_lane.ref0                                  68226  hit
+cg_frac_phase     cp_lane.ref1                                  66352  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v0                   58720  hit
 cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v1                     246  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v2                     483  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v2                     490  hit
 cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v3                     233  hit
 cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v0                     395  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v1                     786  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v2                     576  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v3                     624  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v0                     696  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v1                     489  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v2                    2138  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v3                     472  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v0                     592  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v1                     622  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v2                     514  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v3                     518  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v0                   58380  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v1                     172  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v2                     346  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v3                     130  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v0                     412  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v1                     504  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v2                     492  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v3                     436  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v0                     680  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v1                     418  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v2                    1802  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v3                     481  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v0                     369  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v1                     636  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v2                     474  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v3                     492  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v1                     798  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v2                     584  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v3                     630  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v0                     701  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v1                     501  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v2                    2183  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v3                     479  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v0                     593  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v1                     629  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v2                     520  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v3                     524  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v0                   58384  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v1                     174  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v2                     350  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v3                     134  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v0                     414  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v1                     514  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v2                     502  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v3                     449  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v0                     683  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v1                     425  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v2                    1839  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v3                     489  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v0                     370  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v1                     649  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v2                     481  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v3                     495  hit
 cg_frac_pressure  cp_cycles.long_run                              100  hit
-cg_frac_pressure  cp_cycles.none                               191232  hit
-cg_frac_pressure  cp_cycles.one                                  7182  hit
-cg_frac_pressure  cp_cycles.short_run                            2686  hit
-cg_frac_pressure  cp_input.full                                190139  hit
-cg_frac_pressure  cp_input.room                                 11061  hit
+cg_frac_pressure  cp_cycles.none                               191522  hit
+cg_frac_pressure  cp_cycles.one                                  7255  hit
+cg_frac_pressure  cp_cycles.short_run                            2708  hit
+cg_frac_pressure  cp_input.full                                190322  hit
+cg_frac_pressure  cp_input.room                                 11263  hit
 cg_frac_pressure  x_cycles_input.long_run_x_full                   43  hit
 cg_frac_pressure  x_cycles_input.long_run_x_room                   57  hit
-cg_frac_pressure  x_cycles_input.none_x_full                   182702  hit
-cg_frac_pressure  x_cycles_input.none_x_room                     8530  hit
-cg_frac_pressure  x_cycles_input.one_x_full                      5440  hit
-cg_frac_pressure  x_cycles_input.one_x_room                      1742  hit
-cg_frac_pressure  x_cycles_input.short_run_x_full                1954  hit
-cg_frac_pressure  x_cycles_input.short_run_x_room                 732  hit
-cg_frac_reset     cp_phase.drain                                    1  hit
+cg_frac_pressure  x_cycles_input.none_x_full                   182837  hit
+cg_frac_pressure  x_cycles_input.none_x_room                     8685  hit
+cg_frac_pressure  x_cycles_input.one_x_full                      5475  hit
+cg_frac_pressure  x_cycles_input.one_x_room                      1780  hit
+cg_frac_pressure  x_cycles_input.short_run_x_full                1967  hit
+cg_frac_pressure  x_cycles_input.short_run_x_room                 741  hit
+cg_frac_reset     cp_phase.drain                                    2  hit
 cg_frac_reset     cp_phase.input_done                               1  hit
 cg_frac_reset     cp_phase.refine                                   2  hit
 cg_frac_reset     cp_phase.start                                    1  hit
 cg_frac_reset     cp_phase.trailer                                  1  hit
 cg_frac_reset     cp_queued.none                                    2  hit
 cg_frac_reset     cp_queued.one                                     2  hit
-cg_frac_reset     cp_queued.two                                     2  hit
+cg_frac_reset     cp_queued.two                                     3  hit
 cg_frac_reset     cp_reads.idle                                     1  hit
-cg_frac_reset     cp_reads.in_flight                                5  hit
-cg_frac_skip      cp_lane.ref0                                  68902  hit
-cg_frac_skip      cp_lane.ref1                                  66647  hit
-cg_frac_skip      cp_state.down_set                               624  hit
-cg_frac_skip      cp_state.left_set                               549  hit
-cg_frac_skip      cp_state.none_clear                          133189  hit
-cg_frac_skip      cp_state.right_set                              556  hit
-cg_frac_skip      cp_state.up_set                                 631  hit
-cg_frac_skip      x_lane_state.ref0_x_down_set                    364  hit
-cg_frac_skip      x_lane_state.ref0_x_left_set                    389  hit
-cg_frac_skip      x_lane_state.ref0_x_none_clear                67391  hit
-cg_frac_skip      x_lane_state.ref0_x_right_set                   390  hit
-cg_frac_skip      x_lane_state.ref0_x_up_set                      368  hit
-cg_frac_skip      x_lane_state.ref1_x_down_set                    260  hit
-cg_frac_skip      x_lane_state.ref1_x_left_set                    160  hit
-cg_frac_skip      x_lane_state.ref1_x_none_clear                65798  hit
-cg_frac_skip      x_lane_state.ref1_x_right_set                   166  hit
-cg_frac_skip      x_lane_state.ref1_x_up_set                      263  hit
+cg_frac_reset     cp_reads.in_flight                                6  hit
+cg_frac_skip      cp_lane.ref0                                  69039  hit
+cg_frac_skip      cp_lane.ref1                                  66788  hit
+cg_frac_skip      cp_state.down_set                               635  hit
+cg_frac_skip      cp_state.left_set                               561  hit
+cg_frac_skip      cp_state.none_clear                          133422  hit
+cg_frac_skip      cp_state.right_set                              567  hit
+cg_frac_skip      cp_state.up_set                                 642  hit
+cg_frac_skip      x_lane_state.ref0_x_down_set                    368  hit
+cg_frac_skip      x_lane_state.ref0_x_left_set                    395  hit
+cg_frac_skip      x_lane_state.ref0_x_none_clear                67509  hit
+cg_frac_skip      x_lane_state.ref0_x_right_set                   395  hit
+cg_frac_skip      x_lane_state.ref0_x_up_set                      372  hit
+cg_frac_skip      x_lane_state.ref1_x_down_set                    267  hit
+cg_frac_skip      x_lane_state.ref1_x_left_set                    166  hit
+cg_frac_skip      x_lane_state.ref1_x_none_clear                65913  hit
+cg_frac_skip      x_lane_state.ref1_x_right_set                   172  hit
+cg_frac_skip      x_lane_state.ref1_x_up_set                      270  hit
 cg_frac_tags      cp_kind.other                                    13  hit
-cg_frac_tags      cp_kind.record                                 4996  hit
-cg_frac_tags      cp_kind.trailer                                  70  hit
+cg_frac_tags      cp_kind.record                                 5092  hit
+cg_frac_tags      cp_kind.trailer                                  73  hit
 cg_frac_tags      cp_position.after_records                         3  hit
-cg_frac_tags      cp_position.leading                            5044  hit
+cg_frac_tags      cp_position.leading                            5143  hit
 cg_frac_tags      cp_position.middle                               32  hit
 cg_frac_tags      x_position_kind.after_records_x_other             1  hit
 cg_frac_tags      x_position_kind.after_records_x_record            1  hit
 cg_frac_tags      x_position_kind.after_records_x_trailer           1  hit
 cg_frac_tags      x_position_kind.leading_x_other                   7  hit
-cg_frac_tags      x_position_kind.leading_x_record               4977  hit
-cg_frac_tags      x_position_kind.leading_x_trailer                60  hit
+cg_frac_tags      x_position_kind.leading_x_record               5073  hit
+cg_frac_tags      x_position_kind.leading_x_trailer                63  hit
 cg_frac_tags      x_position_kind.middle_x_other                    5  hit
 cg_frac_tags      x_position_kind.middle_x_record                  18  hit
 cg_frac_tags      x_position_kind.middle_x_trailer                  9  hit
-cg_frac_tie       cp_kind.center_half                            1258  hit
-cg_frac_tie       cp_kind.center_quarter                         1772  hit
-cg_frac_tie       cp_kind.half_half                               862  hit
-cg_frac_tie       cp_kind.half_quarter                           1485  hit
-cg_frac_tie       cp_kind.quarter_quarter                        1723  hit
+cg_frac_tie       cp_kind.center_half                            1268  hit
+cg_frac_tie       cp_kind.center_quarter                         1782  hit
+cg_frac_tie       cp_kind.half_half                               893  hit
+cg_frac_tie       cp_kind.half_quarter                           1521  hit
+cg_frac_tie       cp_kind.quarter_quarter                        1754  hit
 cg_frac_trailer   cp_status.aborted                                 1  hit
-cg_frac_trailer   cp_status.done                                   73  hit
+cg_frac_trailer   cp_status.done                                   74  hit
 cg_frac_trailer   cp_status.error_input                            13  hit
 cg_frac_trailer   cp_status.error_read                              3  hit
 cg_frac_trailer   cp_status.flushed_input                           1  hit
 cg_frac_trailer   cp_status.flushed_queued                         29  hit
-cg_frac_uni       cp_lane.ref0                                  68098  hit
-cg_frac_uni       cp_lane.ref1                                  66224  hit
-cg_frac_uni       cp_round.center                              117094  hit
-cg_frac_uni       cp_round.half                                  6145  hit
-cg_frac_uni       cp_round.quarter                              11083  hit
-cg_frac_uni       x_lane_round.ref0_x_center                    58714  hit
-cg_frac_uni       x_lane_round.ref0_x_half                       3317  hit
-cg_frac_uni       x_lane_round.ref0_x_quarter                    6067  hit
-cg_frac_uni       x_lane_round.ref1_x_center                    58380  hit
-cg_frac_uni       x_lane_round.ref1_x_half                       2828  hit
-cg_frac_uni       x_lane_round.ref1_x_quarter                    5016  hit
-cg_frac_wait      cp_state.ready                                68195  hit
+cg_frac_uni       cp_lane.ref0                                  68226  hit
+cg_frac_uni       cp_lane.ref1                                  66352  hit
+cg_frac_uni       cp_round.center                              117104  hit
+cg_frac_uni       cp_round.half                                  6246  hit
+cg_frac_uni       cp_round.quarter                              11228  hit
+cg_frac_uni       x_lane_round.ref0_x_center                    58720  hit
+cg_frac_uni       x_lane_round.ref0_x_half                       3374  hit
+cg_frac_uni       x_lane_round.ref0_x_quarter                    6132  hit
+cg_frac_uni       x_lane_round.ref1_x_center                    58384  hit
+cg_frac_uni       x_lane_round.ref1_x_half                       2872  hit
+cg_frac_uni       x_lane_round.ref1_x_quarter                    5096  hit
+cg_frac_wait      cp_state.ready                                68322  hit
 cg_frac_wait      cp_state.waiting                                  0  waived
 cg_frac_withdraw  cp_state.closed                                   1  hit
 cg_frac_withdraw  cp_state.full                                     2  hit
