@@ -565,7 +565,7 @@ check that finds one.
   job queue and the write buffer slots of the results store. A flop of a
   register with a reset is never let off.
 
-Each scan reads all 88,899 flops of the synthesized netlist and prints the
+Each scan reads all 88,907 flops of the synthesized netlist and prints the
 unknown ones by register. A run without the scan at the first read burst or
 without one at a trailer fails.
 
@@ -577,7 +577,8 @@ the trailers failed on 1,352 flops of ``u_job_ctrl.slot1_reg`` before that
 register was listed.
 
 The figures measured by ``make netsim`` on the netlist of ``make synth`` of
-release 1.1, with the two scenarios run in parallel, are listed below. Wall
+release 1.1 with the oldest-first grant of search points, with the two
+scenarios run in parallel, are listed below. Wall
 times include the build and depend on the load of the shared machine, which
 was heavy during this run (release 1.0 took 126 s and 93 s under a light
 load).
@@ -586,8 +587,8 @@ load).
 Scenario               Cycles  Wall time    Unknown flops at  Result
                                             the trailers
 =====================  ======  ===========  ================  =========
-netsim_cif_noise       41,255  910 s        16,086            Pass
-netsim_abort_restart   15,265  531 s        16,191, 14,839    Pass
+netsim_cif_noise       41,587  769 s        16,086            Pass
+netsim_abort_restart   15,086  637 s        16,296, 14,944    Pass
 =====================  ======  ===========  ================  =========
 
 Every unknown flop at the trailers was of a listed register without a reset.
@@ -607,27 +608,27 @@ macros are compared at their pins. Only a proof passes. The steps and the
 settings of the jobs are given in the Tool Set-up document, section
 Equivalence Check.
 
-The figures measured by ``make equiv`` on the netlist of ``make synth`` of
-release 1.1 (14 minutes 18 seconds in all, units two at a time with one
-thread each, on a heavily loaded machine) are listed below.
+The figures measured by ``make equiv`` on the same netlist (19 minutes 26
+seconds in all, units two at a time with one thread each, on a heavily loaded
+machine) are listed below.
 
 =====================  =========  ============  ========
 Step                   Wall time  Compared      Result
                                   points
 =====================  =========  ============  ========
-Synthesis by units     132 s      \-            Done
-kme_reuse              388 s      2,560         Proved
-kme_search             383 s      16,006        Proved
-kme_pred               131 s      490           Proved
-kme_window             36 s       11,084        Proved
-kme_cur_buf            19 s       6,815         Proved
-kme_results            18 s       430           Proved
-kme_fetch              15 s       2,383         Proved
-kme_sad_array          12 s       54            Proved
-kme_regs               9 s        1,396         Proved
-kme_job_ctrl           8 s        1,477         Proved
+Synthesis by units     260 s      \-            Done
+kme_search             502 s      16,006        Proved
+kme_reuse              483 s      2,560         Proved
+kme_pred               225 s      490           Proved
+kme_window             61 s       11,084        Proved
+kme_results            58 s       430           Proved
+kme_fetch              27 s       2,383         Proved
+kme_sad_array          27 s       54            Proved
+kme_cur_buf            18 s       6,815         Proved
+kme_job_ctrl           15 s       1,477         Proved
+kme_regs               12 s       1,396         Proved
 kme_top                3 s        14,354        Proved
-Flat netlist           183 s      205,480       Proved
+Flat netlist           169 s      205,516       Proved
 Routed netlist         \-         \-            Not run
 =====================  =========  ============  ========
 
