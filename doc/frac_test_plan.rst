@@ -656,7 +656,8 @@ netsim_frac_two_ref   72,335  949 s      1,240            Pass
 ====================  ======  =========  ===============  ======
 
 Every unknown flop at the trailers was of a listed register without a reset.
-The routed netlist has not been simulated.
+The jobs themselves took 53,672 and 71,874 cycles, as in RTL runs of the
+same plusargs and seeds. The routed netlist has not been simulated.
 
 Equivalence Check
 -----------------
