@@ -311,9 +311,10 @@ verification work on the built design.
      - Low
      - None, as no test can observe it. A proof from reset over the search
        unit with the SAD array and reuse registers cut did not hold, because
-       it compares operands that those blocks read only with their valid. The
-       row is a listed known issue.
-     - make mutants, which reports the row as a listed known issue.
+       it compares operands that those blocks read only with their valid, and
+       proofs from a start shared by both copies did not finish. The row is
+       waived in the mutant table with that reason.
+     - None, as the row is waived and make mutants skips it.
    * - The testsrc2 pan (top_quality_pan, make test) reaches 1.148 against the
        quality target of 1.05.
      - Missed target

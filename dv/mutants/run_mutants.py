@@ -27,8 +27,8 @@ the outputs named PREFIX_* only while PREFIX_valid is high.
 A row whose test is "start-equivalence:MODULE[:OPTION...]" is proved by
 start_equivalence.py, which runs both copies from one shared start state and
 a reset cycle. Each OPTION is differ=REGISTER, free=REGISTER,
-qualify=PREFIX or hold=INPUT/EVENT, passed on as the script's option of that
-name, with a slash for each colon.
+idle=REGISTER, qualify=PREFIX or hold=INPUT/EVENT, passed on as the script's
+option of that name, with a slash for each colon.
 """
 import argparse
 import concurrent.futures
@@ -129,7 +129,7 @@ def prove_from_start(row, folder, timeout):
                '--timeout', str(timeout)]
     for option in fields[2:]:
         key, _, value = option.partition('=')
-        if key not in ('differ', 'free', 'qualify', 'hold') or not value:
+        if key not in ('differ', 'free', 'idle', 'qualify', 'hold') or not value:
             return 'bad proof option'
         command += [f'--{key}', value.replace('/', ':')]
     result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
