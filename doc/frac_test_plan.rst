@@ -202,26 +202,29 @@ stream: the input proof up to the block register, the sequencer proof from
 the block register to the record pushes, the pair proof for the bi record's
 tiles and the results proof from the pushes to the stream.
 
-The depth of each proof, its planted fault and the time of each task in
-``make formal`` (JOBS=2, on a machine shared with other runs) are listed
-below. The whole target took 6 min 52 s with the integer engine's proofs. The proof depth is that of the base case,
-from reset, and the induction length is the number of steps that the
-induction needed. The cover depth is the bound of the cover search.
+The depth of each proof, its planted fault and the time of each task in ``make
+formal`` (JOBS=2, on a machine shared with other runs) are listed below, those
+of frac_seq_records from a run of its folder alone after its fault was
+replaced. The whole target took 11 min 8 s with the integer engine's proofs
+and the earlier fault of frac_seq_records, which alone took 269 s. Times vary
+with the load of the machine. The proof depth is that of the base case, from
+reset, and the induction length is the number of steps that the induction
+needed. The cover depth is the bound of the cover search.
 
 ================  =====  =========  =====  ==========================================  ========================
 Proof             Depth  Induction  Cover  Planted fault (found by)                    Time: proof, cover,
                                                                                        fault
 ================  =====  =========  =====  ==========================================  ========================
-frac_input_fifo   12     3          16     A record bypasses the RAM while an older     12 s, 5 s, 8 s
+frac_input_fifo   12     3          16     A record bypasses the RAM while an older     24 s, 9 s, 22 s
                                            one is still read from it (a_counts)
-frac_seq_records  32     4          40     A quarter decision leaves a reference 1      24 s, 72 s, 85 s
-                                           record behind with one reference
-                                           (a_one_ref)
-frac_bi_pair      14     11         24     The final pass's last flag leaves the lane   21 s, 5 s, 6 s
+frac_seq_records  32     4          40     The block under issue takes its position     56 s, 170 s, 5 s
+                                           from the input port, not from the staged
+                                           block (a_issue_block)
+frac_bi_pair      14     11         24     The final pass's last flag leaves the lane   41 s, 7 s, 10 s
                                            one stage ahead of its tile (a_fin_frame)
-frac_records      6      2          30     A record leaves the FIFO while the beat      7 s, 5 s, 2 s
+frac_records      6      2          30     A record leaves the FIFO while the beat      14 s, 9 s, 4 s
                                            ahead still waits (a_held_level)
-frac_window       5      3          32     A CTU opens while the guard's mid still      17 s, 97 s, 4 s
+frac_window       5      3          32     A CTU opens while the guard's mid still      26 s, 155 s, 5 s
                                            equals its last word (a_open_intake)
 ================  =====  =========  =====  ==========================================  ========================
 
