@@ -152,6 +152,12 @@ slverr_field               SLVERR on field reads and writes with the error
 field_inplace              200x136, 1928x128 and 72x200 with the smallest
                            field pitch, fields chained in place
 early                      EARLY that never, sometimes and always stops
+starve                     352x288 noise shifted by (5, 3), 8x8 blocks, one
+                           reference, spatial and co-located predictors, a
+                           random co-located field and EARLY at the 75th
+                           percentile cost, so that neighborhood reads wait
+                           among dense predictor rounds on one window port
+                           (row top_starve_load)
 accept_modes               Settings the submit check must accept
 random_full                Random jobs over every parameter with fast, random
                            and slow memory
@@ -471,37 +477,48 @@ faults are deliberate test bugs, applied to a copy of the RTL only.
        that tile's tag. The reuse registers feed only the array and drop out.
      - ``ctx_dispatch`` takes every free context instead of the lowest one.
    * - search_bound
-     - In 8x8 and 16x16 modes a context reports its search within
-       46 + 98 * CAP cycles of its dispatch (design document, section
-       Completion bound). Each phase of the search stays within its limit,
-       and the diamond rounds never exceed CAP.
+     - A context reports its search within 66 + 78 * CAP cycles of its
+       dispatch for 8x8 and 16x16 blocks and 351 + 534 * CAP for 32x32 and
+       64x64 blocks, counting the cycles in which every read port is ready
+       (design document, section Completion bound). Each phase stays within
+       its limit, each neighborhood read and window point is granted within
+       7 such cycles, each reuse point within 3, each stream point within 64,
+       each current tile read and report within 3, and the diamond rounds
+       never exceed CAP.
      - Clocked assertions on a per-context age, the phase limits passed so
        far and the age of the current phase, with helper invariants on the
-       work in flight. k-induction with yices.
-     - Induction depth 7. The base case reaches the planted fault at step 6.
-     - Full size: four contexts and full widths, CAP 0 to 63, which contains
-       the accepted range 1 to 32.
-     - As above, plus: block size 8x8 or 16x16, CAP constant between job
-       clears, every read port ready in every cycle, window and buffer tiles
-       returned 3 cycles after their read with its tag, the answer 2 cycles
-       after its query, and each neighborhood read granted within 12 cycles.
-     - As above, plus dispatch, CTU tracking, ``kme_search_ctx_pred``,
-       ``kme_search_ctx_geom`` and ``kme_search_visited`` are black boxes with
-       free outputs, so every order of hand-overs, every predictor set and
-       every visited-filter answer is covered.
-     - The predictor answer is routed by the first stage of the context
-       shift register instead of the last, so a context waits for an answer
-       that went to another one.
+       work in flight, the age order of the points, the turn of each port,
+       the stream owner and its tile counters. k-induction with bitwuzla.
+     - Induction depth 4. The base case reaches the planted fault at step 3.
+     - Full size: four contexts and full widths, every block size, CAP 0 to
+       63, which contains the accepted range 1 to 32.
+     - As above, plus: CAP constant while a context is busy, window and buffer
+       tiles returned 3 cycles after their read with its tag, and the answer
+       2 cycles after its query. The read ports' ready inputs are free in
+       every cycle.
+     - As above, plus dispatch, CTU tracking, ``kme_search_ctx_pred`` and
+       ``kme_search_visited`` are black boxes with free outputs, so every
+       order of hand-overs, every predictor set and every visited-filter
+       answer is covered. ``kme_search_ctx_geom`` is kept, because the tile
+       count of a stream point must hold while it streams.
+     - Contexts that become the youngest in the same cycle all count as
+       older than each other, so the age order breaks and two points can be
+       granted together.
 
-The bound proof leaves two gaps. The 12-cycle grant of a neighborhood read is
-assumed, not proved, and the bound of 32x32 and 64x64 blocks is not proved.
-The grant is not a property of the design either. It was first checked by an
-assertion in every test, which failed in three Verilator runs of the coverage
-list (top_b8_field_inplace, top_throughput_b8_noise_10, top_sweep_slow_mem),
-so a longer wait is now only counted by the cover property
-``c_load_wait_over`` and leaves its search out of the bound check.
-The simulator checks the bound (``a_search_bound``) for every search in every
-test that met the proof's conditions from dispatch to report.
+No grant is assumed by the bound proof, and every assumption that it keeps is
+asserted in every test by the checkers that the design document's Completion
+bound section names. The simulator checks the bound (``a_search_bound``) for
+every search of every test, and the grant bounds (``a_load_wait``,
+``a_window_point_wait``, ``a_reuse_point_wait``, ``a_stream_point_wait``) for
+every request. The 32x32 bound takes 16 tiles a point, as the 64x64 bound
+does.
+
+The earlier arbitration gave window points strict priority over neighborhood
+reads and passed over a context whose port was not ready. On a copy of that
+rule outside the repository, with the present checkers, top_starve_load waits
+up to 12 port-ready cycles for a neighborhood read and fails
+``a_load_wait`` 24 times, and top_b8_field_inplace fails it 89 times. Both
+pass with the present rule.
 
 Netlist Tests
 =============
@@ -548,7 +565,7 @@ check that finds one.
   job queue and the write buffer slots of the results store. A flop of a
   register with a reset is never let off.
 
-Each scan reads all 88,796 flops of the synthesized netlist and prints the
+Each scan reads all 88,899 flops of the synthesized netlist and prints the
 unknown ones by register. A run without the scan at the first read burst or
 without one at a trailer fails.
 
@@ -559,25 +576,23 @@ was forced on the read address path was caught at the port first. The scan at
 the trailers failed on 1,352 flops of ``u_job_ctrl.slot1_reg`` before that
 register was listed.
 
-The figures measured by ``make netsim`` on the netlist of ``make synth``, with
-the two scenarios run in parallel (2 minutes 9 seconds in all), are listed
-below. Wall times include the build and depend on the load of the shared
-machine: an earlier run under a heavier load took 557 s and 245 s.
+The figures measured by ``make netsim`` on the netlist of ``make synth`` of
+release 1.1, with the two scenarios run in parallel, are listed below. Wall
+times include the build and depend on the load of the shared machine, which
+was heavy during this run (release 1.0 took 126 s and 93 s under a light
+load).
 
 =====================  ======  ===========  ================  =========
 Scenario               Cycles  Wall time    Unknown flops at  Result
                                             the trailers
 =====================  ======  ===========  ================  =========
-netsim_cif_noise       41,255  126 s        16,056            Pass
-netsim_abort_restart   15,265  93 s         16,146, 14,794    Pass
+netsim_cif_noise       41,255  910 s        16,086            Pass
+netsim_abort_restart   15,265  531 s        16,191, 14,839    Pass
 =====================  ======  ===========  ================  =========
 
 Every unknown flop at the trailers was of a listed register without a reset.
 The cycle counts equal those of the same rows in the RTL runs. The routed
-netlist has not been simulated. The netlist of the layout after clock tree
-synthesis (88,748 flops, written from the layout database without the tap,
-filler and decap cells) passed both scenarios in 345 s and 288 s with the same
-cycle counts and the same unknown flops.
+netlist of release 1.1 has not been simulated.
 
 Equivalence Check
 -----------------
@@ -592,34 +607,32 @@ macros are compared at their pins. Only a proof passes. The steps and the
 settings of the jobs are given in the Tool Set-up document, section
 Equivalence Check.
 
-The figures measured by ``make equiv`` (12 minutes 39 seconds in all, units
-three at a time with one thread each) are listed below. A later run under a
-lighter load of the shared machine took 6 minutes 23 seconds.
+The figures measured by ``make equiv`` on the netlist of ``make synth`` of
+release 1.1 (14 minutes 18 seconds in all, units two at a time with one
+thread each, on a heavily loaded machine) are listed below.
 
 =====================  =========  ============  ========
 Step                   Wall time  Compared      Result
                                   points
 =====================  =========  ============  ========
-Synthesis by units     100 s      \-            Done
-kme_reuse              443 s      2,560         Proved
-kme_pred               255 s      490           Proved
-kme_search             255 s      15,991        Proved
-kme_window             99 s       11,084        Proved
-kme_results            59 s       430           Proved
-kme_sad_array          44 s       54            Proved
-kme_cur_buf            40 s       6,815         Proved
-kme_regs               30 s       1,396         Proved
-kme_fetch              22 s       2,383         Proved
-kme_job_ctrl           12 s       1,477         Proved
-kme_top                4 s        14,338        Proved
-Flat netlist           206 s      205,272       Proved
+Synthesis by units     132 s      \-            Done
+kme_reuse              388 s      2,560         Proved
+kme_search             383 s      16,006        Proved
+kme_pred               131 s      490           Proved
+kme_window             36 s       11,084        Proved
+kme_cur_buf            19 s       6,815         Proved
+kme_results            18 s       430           Proved
+kme_fetch              15 s       2,383         Proved
+kme_sad_array          12 s       54            Proved
+kme_regs               9 s        1,396         Proved
+kme_job_ctrl           8 s        1,477         Proved
+kme_top                3 s        14,354        Proved
+Flat netlist           183 s      205,480       Proved
 Routed netlist         \-         \-            Not run
 =====================  =========  ============  ========
 
-The routed netlist was not available when these figures were taken, so its
-step has not run on it. With ``ROUTED`` naming the netlist of the layout after
-clock tree synthesis instead, every step was proved in 8 minutes 40 seconds,
-that netlist against the flat one in 83 s.
+The routed netlist of release 1.1 was not available when these figures were
+taken, so its step has not run.
 
 Functional Cover Points
 =======================
@@ -822,6 +835,7 @@ cg_window   cp_ry.min                                     47  hit
 cg_window   cp_ry.mid                                    288  hit
 cg_window   cp_ry.max                                    479  hit
 ==========  ====================================  ==========  =======
+
 Coverage
 ========
 
