@@ -1,0 +1,87 @@
+// =============================================================================
+// kme_la_defs.vh : lookahead engine widths, fields and offsets
+// =============================================================================
+`ifndef KME_LA_DEFS_VH
+`define KME_LA_DEFS_VH
+
+`include "kme_defs.vh"
+
+// -----------------------------------------------------------------------------
+// Register offsets and values
+// -----------------------------------------------------------------------------
+// Offsets shared with the integer engine keep their KME_REG_ names.
+`define KME_LA_REG_REF_PITCH    12'h08C
+`define KME_LA_REG_OUT_BASE_LO  12'h090
+`define KME_LA_REG_OUT_BASE_HI  12'h094
+`define KME_LA_REG_MAP_BASE_LO  12'h098
+`define KME_LA_REG_MAP_BASE_HI  12'h09C
+`define KME_LA_REG_SUM_ADDR_LO  12'h0A0
+`define KME_LA_REG_SUM_ADDR_HI  12'h0A4
+`define KME_LA_REG_OUT_PITCH    12'h0A8
+`define KME_LA_REG_MAP_PITCH    12'h0AC
+`define KME_LA_REG_RESULT_BASE  12'h180
+`define KME_LA_REG_RESULT_LAST  12'h19C
+
+`define KME_LA_ID_VALUE         32'h4B4C_4131
+`define KME_LA_VERSION_VALUE    32'h0000_0001
+
+// -----------------------------------------------------------------------------
+// Fields
+// -----------------------------------------------------------------------------
+// MODE keeps TEN_BIT and SPATIAL at the integer engine's bits.
+`define KME_LA_MODE_REFS        9:8
+`define KME_LA_MODE_W           10
+`define KME_LA_REFS_W           2
+`define KME_LA_AXI_CFG_RD_LIMIT 5:0
+`define KME_LA_AXI_CFG_WR_LIMIT 13:8
+`define KME_LA_PITCH_W          16
+`define KME_LA_EARLY_W          23
+
+// Error sources beyond the integer engine's reference and current reads
+`define KME_LA_SRC_LOWRES       3'd3
+`define KME_LA_SRC_MAP          3'd4
+`define KME_LA_SRC_SUMMARY      3'd5
+
+// -----------------------------------------------------------------------------
+// Summary
+// -----------------------------------------------------------------------------
+`define KME_LA_SUM_BITS         256
+`define KME_LA_RESULT_WORDS     8
+
+// -----------------------------------------------------------------------------
+// Packed job entry, as captured at submit
+// -----------------------------------------------------------------------------
+// WIDTH and HEIGHT are the full-resolution picture, LOW_WIDTH and LOW_HEIGHT
+// the lowres picture that job control walks. The tag is JOB_TAG, because
+// KME_LJ_TAG already names the tag field of LAST_JOB.
+`define KME_LJ_CUR_BASE         39:0
+`define KME_LJ_REF0_BASE        79:40
+`define KME_LJ_REF1_BASE        119:80
+`define KME_LJ_OUT_BASE         159:120
+`define KME_LJ_MAP_BASE         199:160
+`define KME_LJ_SUM_ADDR         239:200
+`define KME_LJ_PIC_PITCH        255:240
+`define KME_LJ_REF_PITCH        271:256
+`define KME_LJ_OUT_PITCH        287:272
+`define KME_LJ_MAP_PITCH        303:288
+`define KME_LJ_WIDTH            316:304
+`define KME_LJ_HEIGHT           328:317
+`define KME_LJ_LOW_WIDTH        341:329
+`define KME_LJ_LOW_HEIGHT       353:342
+`define KME_LJ_TEN_BIT          354
+`define KME_LJ_SPATIAL          355
+`define KME_LJ_REFS             357:356
+`define KME_LJ_RX               364:358
+`define KME_LJ_RY               370:365
+`define KME_LJ_CAP              376:371
+`define KME_LJ_EARLY            399:377
+`define KME_LJ_JOB_TAG          415:400
+`define KME_LJ_RD_LIMIT         421:416
+`define KME_LJ_WR_LIMIT         427:422
+`define KME_LJ_COST             1451:428
+`define KME_LJOB_W              1452
+`define KME_LJ_JOB_TAG_LSB      400
+`define KME_LJ_LOW_WIDTH_LSB    329
+`define KME_LJ_LOW_HEIGHT_LSB   342
+
+`endif

@@ -1,0 +1,1 @@
+rtl/sva/kme_la_regs_sva.sv

@@ -1,0 +1,169 @@
+// =============================================================================
+// kme_la_regs_sva.sv : lookahead register port and queue checks
+// =============================================================================
+`include "kme_la_defs.vh"
+
+module kme_la_regs_sva (
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire                        s_axil_awvalid,
+    input wire                        s_axil_awready,
+    input wire [`KME_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input wire                        s_axil_wvalid,
+    input wire                        s_axil_wready,
+    input wire [`KME_AXIL_DATA_W-1:0] s_axil_wdata,
+    input wire [                 3:0] s_axil_wstrb,
+    input wire                        s_axil_bvalid,
+    input wire                        s_axil_bready,
+    input wire [                 1:0] s_axil_bresp,
+    input wire                        s_axil_arvalid,
+    input wire                        s_axil_arready,
+    input wire [`KME_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input wire                        s_axil_rvalid,
+    input wire                        s_axil_rready,
+    input wire [`KME_AXIL_DATA_W-1:0] s_axil_rdata,
+    input wire [                 1:0] s_axil_rresp,
+    input wire                        job_push,
+    input wire [                 1:0] queue_level,
+    input wire                        abort_req,
+    input wire                        ev_done,
+    input wire [`KME_LA_SUM_BITS-1:0] ev_summary,
+    input wire                        irq,
+    input wire [      `KME_IRQ_W-1:0] irq_status_reg,
+    input wire [      `KME_IRQ_W-1:0] irq_enable_reg,
+    input wire [`KME_LA_SUM_BITS-1:0] result_reg
+);
+
+  // Properties that span a clock edge skip the first cycle after reset,
+  // because a reset as short as one cycle changes state under them. The
+  // guard takes two stages, because disable iff reads it after the clock
+  // edge has updated it.
+  bit rst_n_seen = 1'b0;
+  bit past_rst_n = 1'b0;
+  always @(posedge clk) begin
+    rst_n_seen <= rst_n;
+    past_rst_n <= rst_n && rst_n_seen;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Transfer counts
+  // ---------------------------------------------------------------------------
+  logic [7:0] aw_count;
+  logic [7:0] w_count;
+  logic [7:0] b_count;
+  logic [7:0] ar_count;
+  logic [7:0] r_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_count <= 8'd0;
+      w_count  <= 8'd0;
+      b_count  <= 8'd0;
+      ar_count <= 8'd0;
+      r_count  <= 8'd0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) aw_count <= aw_count + 8'd1;
+      if (s_axil_wvalid && s_axil_wready) w_count <= w_count + 8'd1;
+      if (s_axil_bvalid && s_axil_bready) b_count <= b_count + 8'd1;
+      if (s_axil_arvalid && s_axil_arready) ar_count <= ar_count + 8'd1;
+      if (s_axil_rvalid && s_axil_rready) r_count <= r_count + 8'd1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |->
+      !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
+
+  // ---------------------------------------------------------------------------
+  // Manager side, held until accepted
+  // ---------------------------------------------------------------------------
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+      s_axil_awaddr
+  ));
+
+  a_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+      s_axil_wdata
+  ) && $stable(
+      s_axil_wstrb
+  ));
+
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+      s_axil_araddr
+  ));
+
+  // ---------------------------------------------------------------------------
+  // Responses
+  // ---------------------------------------------------------------------------
+  a_b_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+
+  a_r_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+
+  a_b_okay :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> s_axil_bresp == `KME_RESP_OKAY);
+
+  a_r_okay :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> s_axil_rresp == `KME_RESP_OKAY);
+
+  a_b_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      s_axil_bvalid |-> aw_count != b_count && w_count != b_count);
+
+  a_r_after_ar :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) s_axil_rvalid |-> ar_count != r_count);
+
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      (aw_count - b_count) <= 8'd1 && (w_count - b_count) <= 8'd1);
+
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) (ar_count - r_count) <= 8'd1);
+
+  // ---------------------------------------------------------------------------
+  // Queue, interrupt and results
+  // ---------------------------------------------------------------------------
+  a_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) job_push |-> $past(
+      queue_level
+  ) != 2'd2);
+
+  a_push_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) job_push |=> !job_push);
+
+  a_abort_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) abort_req |=> !abort_req);
+
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) irq == |(irq_status_reg & irq_enable_reg));
+
+  a_result_load :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_done |=> result_reg == $past(ev_summary));
+
+  a_result_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) !$past(
+      ev_done
+  ) |-> $stable(
+      result_reg
+  ));
+
+endmodule
+
+bind kme_la_regs kme_la_regs_sva u_sva (.*);
