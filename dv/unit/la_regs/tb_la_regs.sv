@@ -1447,6 +1447,10 @@ module tb_la_regs;
     try_rule(A_SUM_LO, 32'h0000_0030, 32'h0000_0020, 0, "SUM_ADDR 16 off 32");
     try_rule(A_SUM_LO, 32'h0000_0021, 32'h0000_0020, 0, "SUM_ADDR 1 off 32");
     try_rule(A_SUM_HI, 32'h0000_00FF, 32'h0000_0005, 1, "SUM_ADDR high byte");
+    for (int offset = 1; offset < 32; offset++) begin
+      try_rule(A_SUM_LO, 32'h0000_0200 + bits_of(offset), 32'h0000_0020, 0, $sformatf(
+               "SUM_ADDR %0d off 32", offset));
+    end
 
     write_word(A_SIZE, SIZE_BASE);
     write_word(A_PIC_PITCH, 32'd1920);
