@@ -6,8 +6,8 @@ Kiang-ME Lookahead Engine: Design
 
 This document describes the units inside ``kme_la_top`` and the contracts
 between them. What is seen at the block's ports is specified in the Kiang-ME
-Lookahead Engine: Interface document. The block is not built yet, and this
-document is release 0.1 of its design. Widths and fields will be named in
+Lookahead Engine: Interface document. Only the register unit is built yet,
+and this document is release 0.1 of its design. Widths and fields are named in
 ``rtl/include/kme_la_defs.vh``, which includes the integer engine's
 ``kme_defs.vh``.
 
@@ -106,6 +106,75 @@ submit, and pushes the job word. The lowres width (W + 15) >> 4 << 3 and height
 (H + 1) >> 1 are formed at submit and carried in the job word for the walk,
 the band reader, the intra estimate and the writer. ``RESULT`` is loaded from
 the results unit's sums when job control signals a done end.
+
+The unit is built from the three modules listed below. ``kme_la_regs`` keeps
+the structure of ``kme_frac_regs`` wherever the two registers mean the same.
+
+=====================  ========================================================
+Module                 Contents
+=====================  ========================================================
+kme_la_regs            AXI4-Lite port, ``CTRL``, ``STATUS``, ``IRQ_STATUS``,
+                       ``IRQ_ENABLE``, error capture, ``LAST_JOB``, ``RESULT``
+                       and the interrupt
+kme_la_regs_param      Parameter registers and cost table, their read values
+                       and the job word
+kme_la_regs_check      Submit check and lowres size, from the parameter
+                       registers as they stand
+=====================  ========================================================
+
+A write is accepted only once the previous response has been taken, so one
+write is in flight. A submit that passes the check with room in the queue
+pushes the job word in the next cycle, and no parameter can change in
+between. ``RESULT`` takes the ``ev_summary`` input in the cycle that
+``ev_done`` is high. That cycle comes before the next job's ``job_clear``, so
+the results unit must hold the summary until ``job_clear``.
+
+The job word is laid out as listed below, with the names of
+``rtl/include/kme_la_defs.vh`` (prefix ``KME_LJ_``). Every field is the
+register field as written, except the lowres size. The tag is named
+``JOB_TAG`` because ``KME_LJ_TAG`` already names the tag field of
+``LAST_JOB``.
+
+=============  ===========  ==================================================
+Field          Bits         Contents
+=============  ===========  ==================================================
+CUR_BASE       39:0         ``CUR_BASE``
+REF0_BASE      79:40        ``REF0_BASE``
+REF1_BASE      119:80       ``REF1_BASE``
+OUT_BASE       159:120      ``OUT_BASE``
+MAP_BASE       199:160      ``MAP_BASE``
+SUM_ADDR       239:200      ``SUM_ADDR``
+PIC_PITCH      255:240      ``PIC_PITCH``
+REF_PITCH      271:256      ``REF_PITCH``
+OUT_PITCH      287:272      ``OUT_PITCH``
+MAP_PITCH      303:288      ``MAP_PITCH``
+WIDTH          316:304      W
+HEIGHT         328:317      H
+LOW_WIDTH      341:329      WL, formed at submit
+LOW_HEIGHT     353:342      HL, formed at submit
+TEN_BIT        354          ``MODE.TEN_BIT``
+SPATIAL        355          ``MODE.SPATIAL``
+REFS           357:356      ``MODE.REFS``
+RX             364:358      ``RANGE.RX``
+RY             370:365      ``RANGE.RY``
+CAP            376:371      ``SEARCH.CAP``
+EARLY          399:377      ``EARLY``
+JOB_TAG        415:400      ``TAG``
+RD_LIMIT       421:416      ``AXI_CFG`` read limit
+WR_LIMIT       427:422      ``AXI_CFG`` write limit
+COST           1451:428     ``COST[0..31]``, T[k] in bits 16k+15:16k
+=============  ===========  ==================================================
+
+The word is 1,452 bits wide (``KME_LJOB_W``). Job control takes it with
+``JOB_W`` = ``KME_LJOB_W``, ``TAG_LSB`` = ``KME_LJ_JOB_TAG_LSB`` (400),
+``WIDTH_LSB`` = ``KME_LJ_LOW_WIDTH_LSB`` (329) and ``HEIGHT_LSB`` =
+``KME_LJ_LOW_HEIGHT_LSB`` (342), so its walk covers the lowres picture.
+
+Two points that the interface document leaves open are settled as follows.
+``MODE.REFS`` is stored as written, so a value of 3 reads back as 3 and fails
+the check. ``RESULT`` takes the whole 256-bit summary from the results unit,
+tag, status, REFS and VALID fields included, so the register unit forms none
+of its fields itself.
 
 Intra estimate
 --------------
