@@ -9,6 +9,7 @@ include tools/tools.mk
 
 RTL_LIST       := rtl/kme.f
 FRAC_LIST      := rtl/kme_frac.f
+LA_LIST        := rtl/kme_la.f
 UNIT_LIST      := $(sort $(wildcard dv/tests/unit_*.list))
 TOP_LIST       := dv/tests/top.list
 FRAC_TOP_LIST  := dv/tests/frac_top.list
@@ -30,7 +31,9 @@ check: lint test test-verilator coverage coverage-frac elab formal mutants
 # The refinement engine leaves the fetch engine's field ports open, because
 # FIELD = 0 removes the logic behind them. Its slang run passes only when each
 # warning is waived by name in rtl/lint/slang_frac_waivers.txt, and Verilator
-# waives the same ports in rtl/lint/waivers.vlt.
+# waives the same ports in rtl/lint/waivers.vlt. The lookahead engine's list
+# holds only its register unit so far, which has no RAM, so it is linted
+# without the macro models that slang would report as unused.
 lint:
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_top \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(RTL_LIST)
@@ -39,6 +42,9 @@ lint:
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(FRAC_LIST)
 	python3 rtl/lint/slang_check.py rtl/lint/slang_frac_waivers.txt -- \
 	  slang --top kme_frac_top -Weverything -f rtl/kme_macros.f -f $(FRAC_LIST)
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_regs \
+	  rtl/lint/waivers.vlt -f $(LA_LIST)
+	slang --top kme_la_regs -Weverything -f $(LA_LIST)
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -77,7 +83,9 @@ test-verilator: inputs
 # Line and branch coverage of the integer engine's shipped RTL, each bench
 # built once by Verilator. Continuous integration leaves out the search unit
 # list, whose rows take the most time and reach no point that the others miss.
-INT_UNIT_LIST  := $(filter-out dv/tests/unit_frac_%,$(UNIT_LIST))
+# The lookahead engine's unit lists are left out too, because that block's
+# coverage target comes later.
+INT_UNIT_LIST  := $(filter-out dv/tests/unit_frac_% dv/tests/unit_la_%,$(UNIT_LIST))
 COVERAGE_LISTS := $(filter-out dv/tests/unit_search.list,$(INT_UNIT_LIST)) $(TOP_LIST)
 
 coverage: inputs
@@ -113,6 +121,7 @@ formal:
 elab:
 	$(ELAB_CMD) $(RTL_LIST)
 	$(ELAB_FRAC_CMD) $(FRAC_LIST)
+	$(ELAB_LA_CMD) $(LA_LIST)
 
 synth:
 	bash tools/synth.sh $(BUILD)/synth
