@@ -23,6 +23,9 @@ rtl/kme_search_ctx_pred.v
 rtl/kme_search_ctx_geom.v
 rtl/kme_search_ctx.v
 rtl/kme_search_issue.v
+rtl/kme_search_query.v
+rtl/kme_search_cur.v
+rtl/kme_search_finish.v
 rtl/kme_search.v
 rtl/kme_pred_retire.v
 rtl/kme_pred.v

@@ -133,7 +133,6 @@ module kme_search (
     output wire done
 );
 
-
   localparam N = `KME_CTX_N;
   localparam CW = `KME_CTX_W;
   localparam TB = `KME_TILE_BITS;
@@ -147,34 +146,6 @@ module kme_search (
   localparam TAG_LOAD = 2;
   localparam TAG_QX = 3;
   localparam TAG_QY = 4;
-
-  function [N-1:0] rr_pick;
-    input [N-1:0] request;
-    input [CW-1:0] first;
-    integer          step;
-    reg     [CW-1:0] index;
-    reg              found;
-    begin
-      rr_pick = {N{1'b0}};
-      found   = 1'b0;
-      for (step = 0; step < N; step = step + 1) begin
-        index = first + step[CW-1:0];
-        if (!found && request[index]) begin
-          rr_pick[index] = 1'b1;
-          found          = 1'b1;
-        end
-      end
-    end
-  endfunction
-
-  function [CW-1:0] encode;
-    input [N-1:0] onehot;
-    integer c;
-    begin
-      encode = {CW{1'b0}};
-      for (c = 0; c < N; c = c + 1) if (onehot[c]) encode = encode | c[CW-1:0];
-    end
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Context buses
@@ -231,21 +202,6 @@ module kme_search (
   wire [   N*`KME_MV_X_W-1:0] fin_pmv_x;
   wire [   N*`KME_MV_Y_W-1:0] fin_pmv_y;
 
-  // Per-context views for the output selects
-  wire [                 1:0] cbq_slot_of     [0:N-1];
-  wire [                 1:0] cbq_trow_of     [0:N-1];
-  wire [                 1:0] cbq_tcol_of     [0:N-1];
-  wire [  `KME_REC_IDX_W-1:0] fin_index_of    [0:N-1];
-  wire [                11:0] fin_block_x_of  [0:N-1];
-  wire [                11:0] fin_block_y_of  [0:N-1];
-  wire [     `KME_MV_X_W-1:0] fin_mv_x_of     [0:N-1];
-  wire [     `KME_MV_Y_W-1:0] fin_mv_y_of     [0:N-1];
-  wire [      `KME_SAD_W-1:0] fin_sad_of      [0:N-1];
-  wire [     `KME_COST_W-1:0] fin_cost_of     [0:N-1];
-  wire [     `KME_FLAG_W-1:0] fin_flags_of    [0:N-1];
-  wire [     `KME_MV_X_W-1:0] fin_pmv_x_of    [0:N-1];
-  wire [     `KME_MV_Y_W-1:0] fin_pmv_y_of    [0:N-1];
-
   // ---------------------------------------------------------------------------
   // Block mode of the job
   // ---------------------------------------------------------------------------
@@ -279,7 +235,6 @@ module kme_search (
   wire [  `KME_REC_IDX_W-1:0] dsp_index;
   wire                        dsp_half;
   wire [                 1:0] dsp_slot;
-  wire [                 1:0] gd_release;
   wire [     `KME_WORD_W-1:0] gd_release_word;
   wire                        ctu_empty;
   wire [                 1:0] half_start;
@@ -317,7 +272,7 @@ module kme_search (
       .win1_gd_mid     (win1_gd_mid),
       .cb_release_valid(cb_release_valid),
       .cb_release_slot (cb_release_slot),
-      .gd_release      (gd_release),
+      .gd_release      ({win1_gd_release, win0_gd_release}),
       .gd_release_word (gd_release_word),
       .row_release     (row_release),
       .res_ctu_valid   (res_ctu_valid),
@@ -348,8 +303,6 @@ module kme_search (
       .done            (done)
   );
 
-  assign win0_gd_release      = gd_release[0];
-  assign win1_gd_release      = gd_release[1];
   assign win0_gd_release_word = gd_release_word;
   assign win1_gd_release_word = gd_release_word;
 
@@ -358,34 +311,8 @@ module kme_search (
   // ---------------------------------------------------------------------------
   // A search counts as finished from its report to the results unit, which is
   // also the cycle that the predictor unit records its vector.
-  reg        done_valid_reg;
-  reg        done_half_reg;
-  reg [11:0] done_block_x_reg;
-  reg [11:0] done_block_y_reg;
-  reg        done_ref_reg;
-  reg [ 2:0] done_brow;
-  reg [ 2:0] done_bcol;
-
-  always @* begin
-    case (block_reg)
-      `KME_BLK_8: begin
-        done_brow = done_block_y_reg[5:3];
-        done_bcol = done_block_x_reg[5:3];
-      end
-      `KME_BLK_16: begin
-        done_brow = {1'b0, done_block_y_reg[5:4]};
-        done_bcol = {1'b0, done_block_x_reg[5:4]};
-      end
-      `KME_BLK_32: begin
-        done_brow = {2'b00, done_block_y_reg[5]};
-        done_bcol = {2'b00, done_block_x_reg[5]};
-      end
-      default: begin
-        done_brow = 3'd0;
-        done_bcol = 3'd0;
-      end
-    endcase
-  end
+  wire [2:0] done_brow;
+  wire [2:0] done_bcol;
 
   kme_search_dispatch u_dispatch (
       .clk        (clk),
@@ -412,11 +339,11 @@ module kme_search (
       .dsp_index  (dsp_index),
       .dsp_half   (dsp_half),
       .dsp_slot   (dsp_slot),
-      .fin_valid  (done_valid_reg),
-      .fin_half   (done_half_reg),
+      .fin_valid  (res_done_valid),
+      .fin_half   (res_done_half),
       .fin_brow   (done_brow),
       .fin_bcol   (done_bcol),
-      .fin_ref    (done_ref_reg),
+      .fin_ref    (res_done_ref),
       .all_sent   (half_all_sent),
       .quiet      (half_quiet)
   );
@@ -424,126 +351,70 @@ module kme_search (
   // ---------------------------------------------------------------------------
   // Context reservation and predictor query
   // ---------------------------------------------------------------------------
-  // The lowest free context is reserved at dispatch and reads its current
-  // tile while the query is out. The answer returns KME_PRED_LAT cycles after
-  // the query transfer and is routed by the context number carried along.
-  localparam PL = `KME_PRED_LAT;
+  wire                   answer_valid;
+  wire [         CW-1:0] answer_ctx;
+  wire [`KME_PRED_N-1:0] answer_avail;
 
-  wire [    N-1:0] ctx_free = ~ctx_busy;
-  wire [    N-1:0] free_pick = ctx_free & ~(ctx_free - 1'b1);
-  wire [   CW-1:0] free_ctx = encode(free_pick);
-
-  reg              query_valid_reg;
-  reg              query_half_reg;
-  reg  [      1:0] query_slot_reg;
-  reg  [     11:0] query_block_x_reg;
-  reg  [     11:0] query_block_y_reg;
-  reg              query_ref_reg;
-  reg  [   CW-1:0] query_ctx_reg;
-  reg  [   PL-1:0] answer_due_reg;
-  reg  [PL*CW-1:0] answer_ctx_reg;
-
-  wire             query_done = query_valid_reg && pq_ready;
-  wire             query_free = !query_valid_reg || pq_ready;
-
-  assign dsp_take     = dsp_valid && (ctx_free != {N{1'b0}}) && query_free;
-  assign ctx_dispatch = dsp_take ? free_pick : {N{1'b0}};
-
-  always @(posedge clk) begin
-    if (!rst_n || job_clear) begin
-      query_valid_reg <= 1'b0;
-      answer_due_reg  <= {PL{1'b0}};
-    end else begin
-      if (dsp_take) query_valid_reg <= 1'b1;
-      else if (pq_ready) query_valid_reg <= 1'b0;
-      answer_due_reg <= {answer_due_reg[PL-2:0], query_done};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (dsp_take) begin
-      query_half_reg    <= dsp_half;
-      query_slot_reg    <= dsp_slot;
-      query_block_x_reg <= dsp_block_x;
-      query_block_y_reg <= dsp_block_y;
-      query_ref_reg     <= dsp_ref;
-      query_ctx_reg     <= free_ctx;
-    end
-    answer_ctx_reg <= {answer_ctx_reg[(PL-1)*CW-1:0], query_ctx_reg};
-  end
-
-  assign pq_valid   = query_valid_reg;
-  assign pq_half    = query_half_reg;
-  assign pq_slot    = query_slot_reg;
-  assign pq_block_x = query_block_x_reg;
-  assign pq_block_y = query_block_y_reg;
-  assign pq_ref     = query_ref_reg;
-
-  wire [         CW-1:0] answer_ctx = answer_ctx_reg[(PL-1)*CW+:CW];
-  wire                   answer_valid = pa_valid && answer_due_reg[PL-1];
-
-  // Predictors that the job leaves off are masked here as well
-  wire [`KME_PRED_N-1:0] avail_mask;
-
-  assign avail_mask[`KME_PRED_LEFT]   = prm_spatial;
-  assign avail_mask[`KME_PRED_ABOVE]  = prm_spatial;
-  assign avail_mask[`KME_PRED_ARIGHT] = prm_spatial;
-  assign avail_mask[`KME_PRED_COLOC]  = prm_coloc;
-
-  wire [`KME_PRED_N-1:0] answer_avail = pa_avail & avail_mask;
+  kme_search_query u_query (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .job_clear   (job_clear),
+      .prm_spatial (prm_spatial),
+      .prm_coloc   (prm_coloc),
+      .ctx_busy    (ctx_busy),
+      .ctx_dispatch(ctx_dispatch),
+      .dsp_valid   (dsp_valid),
+      .dsp_take    (dsp_take),
+      .dsp_block_x (dsp_block_x),
+      .dsp_block_y (dsp_block_y),
+      .dsp_ref     (dsp_ref),
+      .dsp_half    (dsp_half),
+      .dsp_slot    (dsp_slot),
+      .pq_valid    (pq_valid),
+      .pq_ready    (pq_ready),
+      .pq_half     (pq_half),
+      .pq_slot     (pq_slot),
+      .pq_block_x  (pq_block_x),
+      .pq_block_y  (pq_block_y),
+      .pq_ref      (pq_ref),
+      .pa_valid    (pa_valid),
+      .pa_avail    (pa_avail),
+      .answer_valid(answer_valid),
+      .answer_ctx  (answer_ctx),
+      .answer_avail(answer_avail)
+  );
 
   // ---------------------------------------------------------------------------
   // Current tile reads
   // ---------------------------------------------------------------------------
-  // Blocks up to 16x16 read one current tile per search, and the contexts
-  // keep it. Larger blocks read the current tiles with every point, in the
-  // issue stage, and the read port follows the job's block size.
-  wire                   stream = mode_stream_reg;
-  wire                   cbs_valid;
-  wire [            1:0] cbs_slot;
-  wire [            1:0] cbs_trow;
-  wire [            1:0] cbs_tcol;
-  wire [         TW-1:0] cbs_tag;
+  wire          cbs_valid;
+  wire [   1:0] cbs_slot;
+  wire [   1:0] cbs_trow;
+  wire [   1:0] cbs_tcol;
+  wire [TW-1:0] cbs_tag;
 
-  reg                    cb_valid_reg;
-  reg  [            1:0] cb_slot_reg;
-  reg  [            1:0] cb_trow_reg;
-  reg  [            1:0] cb_tcol_reg;
-  reg  [         CW-1:0] cb_ctx_reg;
-  reg  [         CW-1:0] cb_first_reg;
-
-  wire                   cb_load = (!cb_valid_reg || cb_rd_ready) && (cbq_valid != {N{1'b0}});
-  wire [          N-1:0] cb_pick = rr_pick(cbq_valid, cb_first_reg);
-  wire [         CW-1:0] cb_pick_ctx = encode(cb_pick);
-
-  assign cbq_grant = cb_load ? cb_pick : {N{1'b0}};
-
-  always @(posedge clk) begin
-    if (!rst_n || job_clear) begin
-      cb_valid_reg <= 1'b0;
-      cb_first_reg <= {CW{1'b0}};
-    end else if (cb_load) begin
-      cb_valid_reg <= 1'b1;
-      cb_first_reg <= cb_pick_ctx + 1'b1;
-    end else if (cb_rd_ready) begin
-      cb_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cb_load) begin
-      cb_slot_reg <= cbq_slot_of[cb_pick_ctx];
-      cb_trow_reg <= cbq_trow_of[cb_pick_ctx];
-      cb_tcol_reg <= cbq_tcol_of[cb_pick_ctx];
-      cb_ctx_reg  <= cb_pick_ctx;
-    end
-  end
-
-  assign cb_rd_valid = stream ? cbs_valid : cb_valid_reg;
-  assign cb_rd_slot  = stream ? cbs_slot : cb_slot_reg;
-  assign cb_rd_trow  = stream ? cbs_trow : cb_trow_reg;
-  assign cb_rd_tcol  = stream ? cbs_tcol : cb_tcol_reg;
-  assign cb_rd_tag   = stream ? cbs_tag : {{(TW - CW) {1'b0}}, cb_ctx_reg};
+  kme_search_cur u_cur (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job_clear  (job_clear),
+      .mode_stream(mode_stream_reg),
+      .cbq_valid  (cbq_valid),
+      .cbq_grant  (cbq_grant),
+      .cbq_slot   (cbq_slot),
+      .cbq_trow   (cbq_trow),
+      .cbq_tcol   (cbq_tcol),
+      .cbs_valid  (cbs_valid),
+      .cbs_slot   (cbs_slot),
+      .cbs_trow   (cbs_trow),
+      .cbs_tcol   (cbs_tcol),
+      .cbs_tag    (cbs_tag),
+      .cb_rd_valid(cb_rd_valid),
+      .cb_rd_ready(cb_rd_ready),
+      .cb_rd_slot (cb_rd_slot),
+      .cb_rd_trow (cb_rd_trow),
+      .cb_rd_tcol (cb_rd_tcol),
+      .cb_rd_tag  (cb_rd_tag)
+  );
 
   // ---------------------------------------------------------------------------
   // Contexts and their reuse registers
@@ -563,21 +434,8 @@ module kme_search (
       wire [TW-1:0] rs_tag = ctx_ref[g] ? win1_rs_tag : win0_rs_tag;
       wire [TB-1:0] rs_tile = ctx_ref[g] ? win1_rs_tile : win0_rs_tile;
 
-      assign ld_ret[g]         = rs_valid && rs_tag[TAG_LOAD] && (rs_tag[CW-1:0] == g[CW-1:0]);
-      assign cbq_slot_of[g]    = cbq_slot[g*2+:2];
-      assign cbq_trow_of[g]    = cbq_trow[g*2+:2];
-      assign cbq_tcol_of[g]    = cbq_tcol[g*2+:2];
-      assign fin_index_of[g]   = fin_index[g*`KME_REC_IDX_W+:`KME_REC_IDX_W];
-      assign fin_block_x_of[g] = fin_block_x[g*12+:12];
-      assign fin_block_y_of[g] = fin_block_y[g*12+:12];
-      assign fin_mv_x_of[g]    = fin_mv_x[g*`KME_MV_X_W+:`KME_MV_X_W];
-      assign fin_mv_y_of[g]    = fin_mv_y[g*`KME_MV_Y_W+:`KME_MV_Y_W];
-      assign fin_sad_of[g]     = fin_sad[g*`KME_SAD_W+:`KME_SAD_W];
-      assign fin_cost_of[g]    = fin_cost[g*`KME_COST_W+:`KME_COST_W];
-      assign fin_flags_of[g]   = fin_flags[g*`KME_FLAG_W+:`KME_FLAG_W];
-      assign fin_pmv_x_of[g]   = fin_pmv_x[g*`KME_MV_X_W+:`KME_MV_X_W];
-      assign fin_pmv_y_of[g]   = fin_pmv_y[g*`KME_MV_Y_W+:`KME_MV_Y_W];
-      assign sr_valid[g]       = sad_out_valid && (sad_out_tag[CW-1:0] == g[CW-1:0]);
+      assign ld_ret[g]   = rs_valid && rs_tag[TAG_LOAD] && (rs_tag[CW-1:0] == g[CW-1:0]);
+      assign sr_valid[g] = sad_out_valid && (sad_out_tag[CW-1:0] == g[CW-1:0]);
 
       kme_search_ctx #(
           .CTX_ID(g[CW-1:0])
@@ -698,11 +556,6 @@ module kme_search (
   wire [ `KME_TILE_N-1:0] sad_in_mask;
   wire [`KME_VCOST_W-1:0] sad_in_vcost;
   wire [          TW-1:0] sad_in_tag;
-  wire [             1:0] win_rd_valid;
-  wire [        2*XW-1:0] win_rd_x;
-  wire [        2*YW-1:0] win_rd_y;
-  wire [             3:0] win_rd_use;
-  wire [        2*TW-1:0] win_rd_tag;
 
   kme_search_issue u_issue (
       .clk           (clk),
@@ -734,11 +587,11 @@ module kme_search (
       .ld_qy         (ld_qy),
       .ld_grant      (ld_grant),
       .win_rd_ready  ({win1_rd_ready, win0_rd_ready}),
-      .win_rd_valid  (win_rd_valid),
-      .win_rd_x      (win_rd_x),
-      .win_rd_y      (win_rd_y),
-      .win_rd_use    (win_rd_use),
-      .win_rd_tag    (win_rd_tag),
+      .win_rd_valid  ({win1_rd_valid, win0_rd_valid}),
+      .win_rd_x      ({win1_rd_x, win0_rd_x}),
+      .win_rd_y      ({win1_rd_y, win0_rd_y}),
+      .win_rd_use    ({win1_rd_use, win0_rd_use}),
+      .win_rd_tag    ({win1_rd_tag, win0_rd_tag}),
       .win_rs_tile   ({win1_rs_tile, win0_rs_tile}),
       .cb_valid      (cbs_valid),
       .cb_ready      (cb_rd_ready),
@@ -763,17 +616,6 @@ module kme_search (
       .sad_tag       (sad_in_tag)
   );
 
-  assign win0_rd_valid = win_rd_valid[0];
-  assign win0_rd_x     = win_rd_x[0+:XW];
-  assign win0_rd_y     = win_rd_y[0+:YW];
-  assign win0_rd_use   = win_rd_use[1:0];
-  assign win0_rd_tag   = win_rd_tag[0+:TW];
-  assign win1_rd_valid = win_rd_valid[1];
-  assign win1_rd_x     = win_rd_x[XW+:XW];
-  assign win1_rd_y     = win_rd_y[YW+:YW];
-  assign win1_rd_use   = win_rd_use[3:2];
-  assign win1_rd_tag   = win_rd_tag[TW+:TW];
-
   kme_sad_array u_sad (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -796,70 +638,45 @@ module kme_search (
   // ---------------------------------------------------------------------------
   // Finished searches to the results unit
   // ---------------------------------------------------------------------------
-  // A finished context holds its result until it is picked, so searches that
-  // end in the same cycle leave one per cycle in round-robin order.
-  reg  [            CW-1:0] fin_first_reg;
-  reg  [`KME_REC_IDX_W-1:0] done_index_reg;
-  reg  [   `KME_MV_X_W-1:0] done_mv_x_reg;
-  reg  [   `KME_MV_Y_W-1:0] done_mv_y_reg;
-  reg  [    `KME_SAD_W-1:0] done_sad_reg;
-  reg  [   `KME_COST_W-1:0] done_cost_reg;
-  reg  [   `KME_FLAG_W-1:0] done_flags_reg;
-  reg  [   `KME_MV_X_W-1:0] done_pmv_x_reg;
-  reg  [   `KME_MV_Y_W-1:0] done_pmv_y_reg;
-
-  wire [             N-1:0] fin_pick = rr_pick(fin_valid, fin_first_reg);
-  wire [            CW-1:0] fin_ctx = encode(fin_pick);
-
-  wire                      fin_take = (fin_valid != {N{1'b0}});
-
-  assign fin_grant = fin_pick;
-
-  always @(posedge clk) begin
-    if (!rst_n || job_clear) begin
-      fin_first_reg  <= {CW{1'b0}};
-      done_valid_reg <= 1'b0;
-    end else begin
-      done_valid_reg <= fin_take;
-      if (fin_take) fin_first_reg <= fin_ctx + 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fin_take) begin
-      done_half_reg    <= fin_half[fin_ctx];
-      done_index_reg   <= fin_index_of[fin_ctx];
-      done_block_x_reg <= fin_block_x_of[fin_ctx];
-      done_block_y_reg <= fin_block_y_of[fin_ctx];
-      done_ref_reg     <= fin_ref[fin_ctx];
-      done_mv_x_reg    <= fin_mv_x_of[fin_ctx];
-      done_mv_y_reg    <= fin_mv_y_of[fin_ctx];
-      done_sad_reg     <= fin_sad_of[fin_ctx];
-      done_cost_reg    <= fin_cost_of[fin_ctx];
-      done_flags_reg   <= fin_flags_of[fin_ctx];
-      done_pmv_x_reg   <= fin_pmv_x_of[fin_ctx];
-      done_pmv_y_reg   <= fin_pmv_y_of[fin_ctx];
-    end
-  end
-
-  assign res_done_valid   = done_valid_reg;
-  assign res_done_half    = done_half_reg;
-  assign res_done_index   = done_index_reg;
-  assign res_done_block_x = done_block_x_reg;
-  assign res_done_block_y = done_block_y_reg;
-  assign res_done_ref     = done_ref_reg;
-  assign res_done_mv_x    = done_mv_x_reg;
-  assign res_done_mv_y    = done_mv_y_reg;
-  assign res_done_sad     = done_sad_reg;
-  assign res_done_cost    = done_cost_reg;
-  assign res_done_flags   = done_flags_reg;
-  assign res_done_pmv_x   = done_pmv_x_reg;
-  assign res_done_pmv_y   = done_pmv_y_reg;
+  kme_search_finish u_finish (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .job_clear       (job_clear),
+      .block           (block_reg),
+      .fin_valid       (fin_valid),
+      .fin_grant       (fin_grant),
+      .fin_half        (fin_half),
+      .fin_index       (fin_index),
+      .fin_block_x     (fin_block_x),
+      .fin_block_y     (fin_block_y),
+      .fin_ref         (fin_ref),
+      .fin_mv_x        (fin_mv_x),
+      .fin_mv_y        (fin_mv_y),
+      .fin_sad         (fin_sad),
+      .fin_cost        (fin_cost),
+      .fin_flags       (fin_flags),
+      .fin_pmv_x       (fin_pmv_x),
+      .fin_pmv_y       (fin_pmv_y),
+      .res_done_valid  (res_done_valid),
+      .res_done_half   (res_done_half),
+      .res_done_index  (res_done_index),
+      .res_done_block_x(res_done_block_x),
+      .res_done_block_y(res_done_block_y),
+      .res_done_ref    (res_done_ref),
+      .res_done_mv_x   (res_done_mv_x),
+      .res_done_mv_y   (res_done_mv_y),
+      .res_done_sad    (res_done_sad),
+      .res_done_cost   (res_done_cost),
+      .res_done_flags  (res_done_flags),
+      .res_done_pmv_x  (res_done_pmv_x),
+      .res_done_pmv_y  (res_done_pmv_y),
+      .done_brow       (done_brow),
+      .done_bcol       (done_bcol)
+  );
 
   // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
-  assign idle             = ctu_empty && (ctx_busy == {N{1'b0}}) && !done_valid_reg;
-
+  assign idle = ctu_empty && (ctx_busy == {N{1'b0}}) && !res_done_valid;
 
 endmodule

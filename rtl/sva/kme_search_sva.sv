@@ -69,7 +69,6 @@ module kme_search_sva (
     input logic                      res_done_ref,
     input logic [              11:0] res_done_block_x,
     input logic [              11:0] res_done_block_y,
-    input logic [    `KME_CTX_W-1:0] fin_first_reg,
     input logic                      mode_stream_reg,
     input logic [    `KME_CAP_W-1:0] prm_cap,
     input logic [    `KME_CTX_N-1:0] ld_valid,

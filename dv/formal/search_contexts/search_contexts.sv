@@ -245,10 +245,10 @@ module search_contexts (
   for (genvar c = 0; c < N; c++) begin : g_held
     wire [IW+25:0] held_id = {
       dut.fin_half[c],
-      dut.fin_index_of[c],
+      dut.u_finish.fin_index_of[c],
       dut.fin_ref[c],
-      dut.fin_block_x_of[c],
-      dut.fin_block_y_of[c]
+      dut.u_finish.fin_block_x_of[c],
+      dut.u_finish.fin_block_y_of[c]
     };
 
     search_held :
@@ -269,7 +269,7 @@ module search_contexts (
 
   // A finished search waits for at most three others
   for (genvar c = 0; c < N; c++) begin : g_ctx
-    wire [CW-1:0] finish_distance = CW'(c) - dut.fin_first_reg;
+    wire [CW-1:0] finish_distance = CW'(c) - dut.u_finish.fin_first_reg;
 
     finish_reported :
     assert property (@(posedge clk) !checking || finish_wait[c] <= 3'd3);

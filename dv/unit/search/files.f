@@ -9,6 +9,9 @@ rtl/kme_search_ctx.v
 rtl/kme_search_issue.v
 rtl/kme_search_ctu.v
 rtl/kme_search_dispatch.v
+rtl/kme_search_query.v
+rtl/kme_search_cur.v
+rtl/kme_search_finish.v
 rtl/kme_search.v
 rtl/sva/kme_search_sva.sv
 rtl/sva/kme_search_ctx_sva.sv
