@@ -504,6 +504,40 @@ N[sel_y + i][sel_x + j] as it was when they were given.
 Search
 ======
 
+Structure
+---------
+
+``kme_search`` holds the block mode registers and connects the modules of the
+search controller, which are listed below. It instantiates the contexts and
+their reuse registers four times, and every other module once.
+
+=====================  =========================================================
+Module                 Function
+=====================  =========================================================
+kme_search_ctu         CTUs in search, their offers to the results and predictor
+                       units, the open rule, retire and releases
+kme_search_dispatch    Sent and finished vectors, dependencies and the pick
+                       register
+kme_search_query       Reservation of the lowest free context, the query
+                       register, answer routing and the predictor mask
+kme_search_cur         Round-robin current tile reads of the contexts and the
+                       read port's select by block size
+kme_search_ctx         One search, with kme_search_ctx_pred,
+                       kme_search_ctx_geom and kme_search_visited
+kme_reuse              20x20 neighborhood of one context
+kme_search_issue       Point issue, neighborhood reads, tile streams, operand
+                       select and the vector cost (kme_search_vcost)
+kme_sad_array          SAD and cost of one candidate per cycle
+kme_search_finish      Round-robin pick of finished searches, the report
+                       registers and the block row and column for dispatch
+=====================  =========================================================
+
+The round-robin pick and the one-hot encode are functions shared by
+``kme_search_query``, ``kme_search_cur`` and ``kme_search_finish``. They are
+kept in ``rtl/include/kme_search_rr_pick.vh`` and
+``rtl/include/kme_search_encode.vh``, which are included inside each module
+body and so carry no include guard.
+
 CTUs in search
 --------------
 

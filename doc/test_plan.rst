@@ -872,7 +872,10 @@ The figures measured by ``make coverage`` are listed below. Every figure is
 taken after the exclusions. They were measured before the row
 ``fetch_stop_field_addr`` was added, when the halt arm of the field writer's
 address state (``rtl/kme_fetch_field.v`` line 184) was the one point that no
-row reached. ``make coverage`` has not been run again since.
+row reached. ``make coverage`` has not been run again since. The row of
+kme_search.v was measured before the context reservation, the current tile
+reads and the finished searches moved into kme_search_query.v,
+kme_search_cur.v and kme_search_finish.v, so it also counts their lines.
 
 ==========================  ==========  ========  ==========  ========
 File                             Lines    Line %    Branches  Branch %
