@@ -506,13 +506,13 @@ module search_bound (
         other_flight = other_flight + 3'(ref_index ? (win0_due[s] && win0_tag[s][2] && win0_tag[s][CW-1:0] == id)
                                                    : (win1_due[s] && win1_tag[s][2] && win1_tag[s][CW-1:0] == id));
       end
-      tile_flight = 2'(dut.cb_valid_reg && dut.cb_ctx_reg == id);
+      tile_flight = 2'(dut.u_cur.cb_valid_reg && dut.u_cur.cb_ctx_reg == id);
       if (!stream)
         for (int s = 0; s < CB_LAT; s++)
         tile_flight = tile_flight + 2'(cb_due[s] && cb_tag[s] == TW'(c));
-      answer_flight = 2'(dut.query_valid_reg && dut.query_ctx_reg == id) +
-          2'(dut.answer_due_reg[0] && dut.answer_ctx_reg[CW-1:0] == id) +
-          2'(dut.answer_due_reg[1] && dut.answer_ctx_reg[2*CW-1:CW] == id);
+      answer_flight = 2'(dut.u_query.query_valid_reg && dut.u_query.query_ctx_reg == id) +
+          2'(dut.u_query.answer_due_reg[0] && dut.u_query.answer_ctx_reg[CW-1:0] == id) +
+          2'(dut.u_query.answer_due_reg[1] && dut.u_query.answer_ctx_reg[2*CW-1:CW] == id);
     end
 
     // Cycles after this one until the youngest result, neighborhood tile,
@@ -539,10 +539,10 @@ module search_bound (
       tile_left = 3'd0;
       for (int s = CB_LAT - 1; s >= 0; s--)
       if (cb_due[s] && cb_tag[s] == TW'(c)) tile_left = 3'(CB_LAT - 1 - s);
-      if (dut.cb_valid_reg && dut.cb_ctx_reg == id) tile_left = 3'(CB_LAT) + 3'(!cb_rd_ready);
+      if (dut.u_cur.cb_valid_reg && dut.u_cur.cb_ctx_reg == id) tile_left = 3'(CB_LAT) + 3'(!cb_rd_ready);
       answer_left = 3'd0;
-      if (dut.answer_due_reg[0] && dut.answer_ctx_reg[CW-1:0] == id) answer_left = 3'd1;
-      if (dut.query_valid_reg && dut.query_ctx_reg == id) answer_left = 3'd2 + 3'(!pq_ready);
+      if (dut.u_query.answer_due_reg[0] && dut.u_query.answer_ctx_reg[CW-1:0] == id) answer_left = 3'd1;
+      if (dut.u_query.query_valid_reg && dut.u_query.query_ctx_reg == id) answer_left = 3'd2 + 3'(!pq_ready);
     end
 
     // Points older than this one, and the turn of its port
@@ -607,7 +607,7 @@ module search_bound (
     assert property (@(posedge clk) !checking || !stream ||
                      cb_due == {dut.u_issue.s3_valid_reg, dut.u_issue.s2_valid_reg, dut.u_issue.s1_valid_reg});
     stream_no_tile_read :
-    assert property (@(posedge clk) !checking || !stream || (!dut.cb_valid_reg && !dut.cbq_valid[c] &&
+    assert property (@(posedge clk) !checking || !stream || (!dut.u_cur.cb_valid_reg && !dut.cbq_valid[c] &&
                      !cur_wait));
     answer_in_flight :
     assert property (@(posedge clk) !checking || answer_flight == 2'(st == ST_CUR && answer_wait));
@@ -628,7 +628,7 @@ module search_bound (
                      8'(load_wait) + 8'd2 * 8'(ring_distance(load_first, id)) + 8'(!turn) <= 8'(LOAD_WAIT));
     read_order :
     assert property (@(posedge clk) !checking || !dut.cbq_valid[c] || read_wait + 4'(ring_distance(
-        dut.cb_first_reg, id
+        dut.u_cur.cb_first_reg, id
     )) <= 4'd3);
     iterations :
     assert property (@(posedge clk) !checking || st == ST_IDLE ||
@@ -677,7 +677,7 @@ module search_bound (
     finish_order :
     assert property (@(posedge clk) !checking || !dut.fin_valid[c] ||
                      finish_wait + 3'(ring_distance(
-        dut.fin_first_reg, id
+        dut.u_finish.fin_first_reg, id
     )) <= 3'd3);
 
     // -------------------------------------------------------------------------
