@@ -281,8 +281,8 @@ top-level and system benches by ``rtl/sva/kme_frac_bound_sva.sv``, with its
 three environment limits. No proof covers the bound, and the periods and
 latencies behind it are derived from the RTL's stages in the design document.
 The checker's log line gives the blocks checked and the least slack. In the
-top-level and system rows of ``make test-frac`` the checkers saw 82,256 and
-26,333 blocks, with a least slack of 2 and 1 cycles. In frac_codes_a the least
+top-level and system rows of ``make test-frac`` the checkers saw 83,752 and
+26,337 blocks, with a least slack of 2 and 1 cycles. In frac_codes_a the least
 slack fell on the first block of a job, which finds the engine empty and whose
 latency A counts every stage of its path.
 
