@@ -48,16 +48,21 @@ export PLACE_DENSITY = 0.55
 # -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------
-# Hold is repaired after clock tree synthesis and again after global routing,
-# both times on estimated wires. The routed clock and data wires undercut those
-# estimates by up to about 21 ps at the fast corner, so repair aims 50 ps above
-# zero. Setup at the slow corner has about 300 ps to spare.
-export HOLD_SLACK_MARGIN = 50
+# Hold is repaired after clock tree synthesis and after global routing on
+# estimated wires, 20 ps above zero. A margin of 50 ps there asked for hold
+# buffers on over 80,000 ends and reached the repair's buffer limit, so the
+# last few ps are mended after detailed routing instead, on extracted wires,
+# 5 ps above zero. Setup at the slow corner has about 300 ps to spare.
+export HOLD_SLACK_MARGIN      = 20
+export KME_ROUTED_HOLD_MARGIN = 5
 
 # -----------------------------------------------------------------------------
 # Hooks
 # -----------------------------------------------------------------------------
 # The reset is timed from clock tree synthesis on, once placement has
-# buffered it. The figures of make pnr are written at the end of the flow.
+# buffered it. The routed design's timing is repaired by the router's own
+# step, which is kept with the tools. The figures of make pnr are written at
+# the end of the flow.
 export PRE_CTS_TCL           = $(KME_ROOT)/syn/kme_reset.sdc
+export POST_DETAIL_ROUTE_TCL = $(KME_ROOT)/tools/pnr_route_repair.tcl
 export POST_FINAL_REPORT_TCL = $(KME_ROOT)/syn/layout_figures.tcl
