@@ -1176,3 +1176,22 @@ and idle, a record that finishes in cycle t is offered by cycle t+4.
 ``idle`` is high when no half is held, no valid bit is set, both write
 buffers are empty and the read pipeline and output beat are empty.
 
+
+Layout
+======
+
+``make pnr`` lays out ``kme_top`` whole in the OpenROAD flow, from the netlist
+of ``make synth``, with the settings of ``syn/config.mk`` and the constraints
+of ``syn/kme.sdc`` and ``syn/kme_reset.sdc``. The die is 580 by 580 um with the
+core 5 um inside each edge. Its 86 macros (80 fakeram7_64x256,
+4 fakeram7_128x64 and 2 fakeram7_256x32) take about 127,000 um2, and placement
+aims at a density of 0.55.
+
+Hold at the fast corner sets the amount of repair. The clock uncertainty of
+50 ps applies to hold as well as to setup, and the registers behind the input
+ports see the whole insertion delay of the clock tree against an input delay
+of 60 ps. After clock tree synthesis about 60,000 ends miss the hold margin of
+20 ps, and the repair stops at its limit of a fifth of the cells (129,754
+buffers) with the register port's address, data and strobe registers still
+about 330 ps short. The repair after global routing and the one on the routed
+wires then have to close the rest.

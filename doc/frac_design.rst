@@ -495,3 +495,31 @@ register, whose fanout of about 190 the layout would buffer, through the
 carry-save tree of the vertical filter into the intermediate prediction.
 Replicating that register per column group is the first step if the layout
 misses there.
+
+Layout
+======
+
+``make pnr-frac`` lays out ``kme_frac_top`` whole in the OpenROAD flow, from
+the netlist of ``make synth-frac``. It uses the settings of ``syn/config.mk``
+and the constraints of ``syn/kme.sdc`` and ``syn/kme_reset.sdc``, which the
+integer engine's ``make pnr`` uses too. The make variable ``KME_DESIGN``
+selects the top level. Setup is timed at the slow corner (WC) and hold at the
+fast corner (BC), and every port has its own minimum and maximum delay.
+
+The floorplan and the repair settings are listed below.
+
+============================  ==============================================================
+Setting                       Value
+============================  ==============================================================
+Die                           580 x 580 um, core 5 um inside each edge
+Macros                        80 fakeram7_64x256 and 1 fakeram7_128x64, 124,800 um2, 2 um halo
+Placement density             0.55
+Hold margin before routing    20 ps, after clock tree synthesis and after global routing
+Hold margin after routing     5 ps, on extracted wires
+============================  ==============================================================
+
+The die is the integer engine's, because the macros (about 152,000 um2 with
+their halos) and the cells (about 71,000 um2 before buffering) take about the
+same area as there. Hold repair after clock tree synthesis added 113,678
+buffers for 57,352 ends that missed the margin, and the repair after global
+routing added 3,938 more.

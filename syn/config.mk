@@ -49,10 +49,12 @@ export PLACE_DENSITY = 0.55
 # Timing repair
 # -----------------------------------------------------------------------------
 # Hold is repaired after clock tree synthesis and after global routing on
-# estimated wires, 20 ps above zero. A margin of 50 ps there asked for hold
-# buffers on over 80,000 ends and reached the repair's buffer limit, so the
-# last few ps are mended after detailed routing instead, on extracted wires,
-# 5 ps above zero. Setup at the slow corner has about 300 ps to spare.
+# estimated wires, 20 ps above zero, and again after detailed routing on
+# extracted wires, 5 ps above zero. Each repair before routing may add
+# buffers up to a fifth of the cells. The integer engine reaches that limit
+# after clock tree synthesis (about 60,000 ends miss 20 ps and 80,000 miss
+# 50 ps), so a larger margin there buys nothing and the last ps are mended on
+# the routed wires.
 export HOLD_SLACK_MARGIN      = 20
 export KME_ROUTED_HOLD_MARGIN = 5
 
