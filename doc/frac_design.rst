@@ -469,29 +469,29 @@ Synthesis
 
 ``make synth-frac`` synthesizes ``kme_frac_top`` at the slow corner of ASAP7
 with the SRAM macros, against the 3.0 ns clock and the port delays of
-``syn/kme.sdc``. The netlist has 543,378 cells, 62,226 registers and an area
-of 195,808 um2, and it meets the clock by 37 ps by the layout estimate and by
-156 ps before buffering. The two interpolators take most of the cells. The
-ten worst paths of the estimate are listed below.
+``syn/kme.sdc``. The netlist has 545,477 cells, 62,226 registers and an area
+of 195,903 um2, and it meets the clock by 17 ps by the layout estimate and
+with no failing path before buffering. The two interpolators take most of the
+cells. The ten worst paths of the estimate are listed below.
 
 =====  ======  ======  ===================================================  ===================================================
 Slack  Cells   Fanout  Start                                                End
 =====  ======  ======  ===================================================  ===================================================
-37     37      192     g_lane[0].u_lane.u_interp.copy_y_s2_reg              g_lane[0].u_lane.u_interp.int_reg[763]
-45     40      185     g_lane[1].u_lane.u_interp.copy_y_s2_reg              g_lane[1].u_lane.u_interp.int_reg[371]
-52     40      185     g_lane[1].u_lane.u_interp.copy_y_s2_reg              g_lane[1].u_lane.u_interp.int_reg[779]
-57     41      185     g_lane[1].u_lane.u_interp.copy_y_s2_reg              g_lane[1].u_lane.u_interp.int_reg[372]
-620    13      38      u_fetch.u_rd.beat_id_reg[3]                          m_axi_rready
-1295   2       1       u_regs.irq_reg                                       irq
-1500   3       16      u_regs.w_held_reg                                    s_axil_wready
-1659   15      26      s_axil_araddr[3]                                     u_regs.r_data_reg[7]
-1670   12      16      s_axil_araddr[9]                                     u_regs.r_data_reg[3]
-1681   15      26      s_axil_araddr[3]                                     u_regs.r_data_reg[15]
+17     36      70      g_lane[1].u_lane.u_interp.copy_y_s2_reg              g_lane[1].u_lane.u_interp.int_reg[201]
+17     36      70      g_lane[1].u_lane.u_interp.copy_y_s2_reg              g_lane[1].u_lane.u_interp.int_reg[881]
+17     38      101     g_lane[1].u_lane.u_interp.copy_y_s2_reg              g_lane[1].u_lane.u_interp.int_reg[202]
+18     38      101     g_lane[1].u_lane.u_interp.copy_y_s2_reg              g_lane[1].u_lane.u_interp.int_reg[882]
+789    13      38      u_fetch.u_rd.beat_id_reg[2]                          m_axi_rready
+1306   2       1       u_regs.irq_reg                                       irq
+1455   3       16      u_regs.w_held_reg                                    s_axil_wready
+1510   2       22      u_job_ctrl.clear_reg                                 s_axis_tready
+1663   16      15      s_axil_awaddr[2]                                     u_regs.cost_reg[487]
+1664   16      15      s_axil_awaddr[2]                                     u_regs.cost_reg[483]
 =====  ======  ======  ===================================================  ===================================================
 
 Slack is in picoseconds. No path misses the clock, so none was pipelined
 further. The four tight paths run from the vertical filter's phase decode
-register, whose fanout of about 190 the layout would buffer, through the
+register, whose fanout of about 100 the layout would buffer, through the
 carry-save tree of the vertical filter into the intermediate prediction.
 Replicating that register per column group is the first step if the layout
 misses there.
@@ -523,3 +523,24 @@ their halos) and the cells (about 71,000 um2 before buffering) take about the
 same area as there. Hold repair after clock tree synthesis added 113,678
 buffers for 57,352 ends that missed the margin, and the repair after global
 routing added 3,938 more.
+
+The figures of the routed layout are listed below. Each was measured by
+``make pnr-frac`` and is printed by ``syn/layout_summary.py``.
+
+============================================  ==============  ============================
+Figure                                        Target          Measured
+============================================  ==============  ============================
+Setup slack, slow corner, routed              0 ps or more    +439.0 ps, TNS 0
+Hold slack, fast corner, routed               0 ps or more    +11.8 ps, TNS 0
+Setup slack at the fast, hold at the slow     0 ps or more    +1157.4 ps, +70.3 ps
+Router DRC violations, unrouted nets          0               0, 0
+Cells (without fill, decap and tap), regs                     725,093, 62,061
+Cell area, utilization outside the macros                     88,579 um2, 0.443
+Stage time, peak memory                                       83.3 minutes, 9.8 GB
+============================================  ==============  ============================
+
+The worst setup path runs from the stream input (``s_axis_tdata``) to the
+input FIFO's write entry, and the interpolator's phase decode paths are not
+among the five worst. Global routing ended with 0.1 % of the die above its
+track capacity, which detailed routing cleared. The stage time was taken
+on eight cores shared with other runs.
