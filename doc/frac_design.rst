@@ -534,7 +534,7 @@ Setup slack, slow corner, routed              0 ps or more    +439.0 ps, TNS 0
 Hold slack, fast corner, routed               0 ps or more    +11.8 ps, TNS 0
 Setup slack at the fast, hold at the slow     0 ps or more    +1157.4 ps, +70.3 ps
 Router DRC violations, unrouted nets          0               0, 0
-Cells (without fill, decap and tap), regs                     725,093, 62,061
+Cells (without fill, decap, tap), registers                   725,093, 62,061
 Cell area, utilization outside the macros                     88,579 um2, 0.443
 Stage time, peak memory                                       83.3 minutes, 9.8 GB
 ============================================  ==============  ============================
