@@ -1194,6 +1194,6 @@ of 60 ps. After clock tree synthesis about 60,000 ends miss the hold margin of
 20 ps, and the repair stops at its limit of a fifth of the cells (129,754
 buffers) with the register port's address, data and strobe registers still
 about 330 ps short. The repair after global routing and the one on the routed
-wires then have to close the rest. With these settings the layout of the
-current RTL has been run to global routing and not further, so it has no
-routed figures yet.
+wires then have to close the rest. With these settings the layout was run
+to global routing and not further, on the RTL before the search unit's
+arbitration change, so it has no routed figures yet.
