@@ -20,10 +20,11 @@ from run_tests import parse  # noqa: E402
 
 CONFIG = 'dv/coverage/coverage.vlt'
 SHIPPED_LIST = 'rtl/kme.f'
-# The search bench calls its module tasks from many places, Verilator inlines
-# every call, and gcc spends over ten minutes optimizing the one function that
-# results. That bench is compiled unoptimized, which costs less than it saves.
-UNOPTIMIZED = {'tb_search'}
+# The search and record input benches call their module tasks from many
+# places, Verilator inlines every call, and gcc spends over ten minutes
+# optimizing the one function that results. Those benches are compiled
+# unoptimized, which costs less than it saves.
+UNOPTIMIZED = {'tb_search', 'tb_frac_input'}
 # Benches compiled with every job rather than one
 LARGE = {'tb_top', 'tb_frac_top', 'tb_system'}
 SHIPPED = re.compile(r'^rtl/[^/]+\.v$')
