@@ -87,11 +87,35 @@ coverage-full: inputs
 	python3 dv/coverage/run_coverage.py --build $(BUILD)/coverage --jobs $(JOBS) $(INT_UNIT_LIST) $(TOP_LIST)
 
 # Line and branch coverage of the refinement engine's own RTL from its unit
-# lists. The shared units are measured by make coverage.
-coverage-frac:
+# lists and chosen rows of its top-level and system lists, with the bins of
+# the top-level bench's cover points. The shared units are measured by make
+# coverage, so their points are left out of these builds. The top-level rows
+# are short rows that reach every line and branch point and every bin of the
+# whole list between them: a reset in mid-traffic, the input check codes,
+# other tags at a job's edges, a read error on the current picture, heavy
+# backpressure, six random jobs, an abort, input trailers of every status,
+# withdrawn beats and a flat picture. The rows of resets in each job phase
+# (frac_reset_phases, frac_reset_drain_long) are left out because they end in
+# a fault of Verilator's coroutine runtime, and their bins are waived for this
+# run in dv/coverage/cover_waivers.txt. The system rows reset the refinement
+# engine alone while the integer engine runs, and abort the integer engine
+# with a job queued.
+FRAC_COVERAGE_ROWS := frac_reset frac_codes_a frac_codes_b frac_tags_edges frac_slverr_cur frac_backpressure \
+  frac_random_a frac_abort frac_trailers frac_withdraw frac_withdraw_states frac_flat
+SYS_COVERAGE_ROWS  := sys_reset_frac sys_int_abort
+
+# Row names joined by commas, as run_coverage.py takes them
+empty     :=
+space     := $(empty) $(empty)
+comma     := ,
+row_names  = $(subst $(space),$(comma),$(strip $(1)))
+
+coverage-frac: inputs
 	python3 dv/coverage/run_coverage.py --build $(BUILD)/coverage_frac --jobs $(JOBS) \
 	  --shipped $(FRAC_LIST) --files '^rtl/kme_frac_' --exclusions dv/coverage/frac_exclusions.txt \
-	  $(filter dv/tests/unit_frac_%,$(UNIT_LIST))
+	  --config dv/coverage/frac_coverage.vlt --cover-top tb_frac_top --cover-source kme_frac_tb_cover.sv \
+	  $(filter dv/tests/unit_frac_%,$(UNIT_LIST)) \
+	  $(FRAC_TOP_LIST):$(call row_names,$(FRAC_COVERAGE_ROWS)) $(SYS_TOP_LIST):$(call row_names,$(SYS_COVERAGE_ROWS))
 
 model-test:
 	bash dv/model/model_test.sh $(BUILD)/model
