@@ -693,8 +693,10 @@ kme_frac_regs          12 s       1,284     Proved
 kme_frac_input         6 s        237       Proved
 kme_frac_top           6 s        19,973    Proved
 Flat netlist           465 s      151,135   Proved
-Routed netlist         \-         \-        Not run
+Routed netlist         24 s       145,971   Proved
 =====================  =========  ========  ========
 
-No routed netlist of this block existed when these figures were taken, so the
-last step has not run.
+The routed netlist (62,061 flops) came from the layout of this synthesized
+netlist after the other steps had run, so only its step was run, alone,
+against the flat netlist. A whole run of ``make equiv-frac`` with ``ROUTED``
+has not been made.
