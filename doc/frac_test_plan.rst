@@ -570,9 +570,126 @@ cg_frac_withdraw  cp_state.idle                                    12  hit
 Coverage
 ========
 
-``make coverage-frac`` builds the unit benches of this block in Verilator and
-measures line and branch coverage of its own RTL files (``rtl/kme_frac_*.v``).
-The shared units keep their figures from ``make coverage``.
+``make coverage-frac`` measures line and branch coverage of this block's own
+RTL files (``rtl/kme_frac_*.v``) and reads the bins of its top-level cover
+points. The eight unit benches, the top-level bench and the system bench are
+built by Verilator with ``--coverage-line``, ``--coverage-user`` and
+``--assert``. Every unit row and the top-level and system rows named in the
+Makefile (``FRAC_COVERAGE_ROWS``, ``SYS_COVERAGE_ROWS``) run with their seeds
+and plusargs, and their coverage files are merged. Points are counted and
+folded as in the integer engine's test plan (section Coverage), and a row
+passes under the same rule as in ``make test``. The target is 90 % of the
+line points and 90 % of the branch points of these files.
+
+The configuration file ``dv/coverage/frac_coverage.vlt`` keeps the points to
+this block's files. The shared units (fetch engine, windows, current CTU
+buffer, job control) and the whole integer engine of the system bench carry
+no points, because ``make coverage`` measures them and their points would
+only lengthen the two large builds.
+
+The top-level and system rows that run under coverage are listed below.
+They were chosen from Verilator runs of 28 top-level rows and six system
+rows, each measured on its own, and from the bins that each top-level row
+reaches in the simulator. Between them the chosen top-level rows reach every
+line and branch point that those 28 rows reach, which is every point but one
+branch (``kme_frac_regs.v`` line 97), and the unit rows reach that branch.
+The system rows add no point, but they run the block beside the integer
+engine.
+
+======================  ===================================================
+Row                     Reason
+======================  ===================================================
+frac_reset              Most points of the block, with a reset in
+                        mid-traffic
+frac_codes_a            Input check codes 1 to 6
+frac_codes_b            Input check codes 7 to 11, the only row that
+                        reaches two branch points of ``kme_frac_input.v``
+frac_tags_edges         Beats of other tags after a job's last record
+frac_slverr_cur         A read error. Only the three slverr rows reach three
+                        branch points of ``kme_frac_top.v``
+frac_backpressure       Output ready in 10 % of cycles
+frac_random_a           Six random jobs. Only the random rows reach one
+                        branch point of ``kme_frac_seq_geom.v``
+frac_abort              The aborted trailer
+frac_trailers           The input's flushed trailer
+frac_withdraw           A beat withdrawn with the input full
+frac_withdraw_states    A beat withdrawn with the input closed
+frac_flat               A bi cost equal to the lower uni cost
+sys_reset_frac          The refinement engine reset alone while the integer
+                        engine runs
+sys_int_abort           The integer engine aborted with a job queued
+======================  ===================================================
+
+The exact, perf and quality rows take minutes each in Verilator and are left
+out. Of them, the two 1280x720 exact rows, the two 8x8 perf rows and the
+three quality rows were measured and reach no point that the rows above
+miss. The 352x288 exact rows, frac_wide and the 16x16 perf rows were not run
+in Verilator. frac_reset_phases and frac_reset_drain_long are left out,
+because both end in a segmentation fault of Verilator 5.052's coroutine
+runtime (a ``free()`` when ``reset_in_phase`` returns) although they pass in
+the simulator. The seven bins of ``cg_frac_reset`` that only these rows reach
+are waived for this run in ``dv/coverage/cover_waivers.txt`` with that
+reason, and ``make test`` reaches them.
+
+The bin report (``dv/coverage/cover_report.py --source
+kme_frac_tb_cover.sv``) reads the covergroups from the merged file, and every
+bin must be hit or waived with its reason. The report runs when the
+top-level bench's file list names that file, and otherwise the run says that
+no bin is counted.
+
+Only the code that runs every cycle is compiled with ``-O1``. The cold code
+(constructors and the coverage set-up functions) is compiled with ``-O0``,
+because the set-up function holds one call per point, over 10,000 in a
+refinement lane, and gcc took many minutes on it at ``-O1`` but seconds at
+``-O0``. The record input's unit bench is compiled with ``-O0`` throughout,
+because one function that holds its inlined tasks took 11 minutes at
+``-O1`` and 19 s of processor time at ``-O0``. The large benches are built
+one at a time with every job, while the unit benches build and run on the
+other jobs.
+
+The figures measured by ``make coverage-frac`` are listed below. No point is
+excluded (``dv/coverage/frac_exclusions.txt`` is empty).
+
+==========================  ==========  ========  ==========  ========
+File                             Lines    Line %    Branches  Branch %
+==========================  ==========  ========  ==========  ========
+kme_frac_bi.v                      6/6     100.0       26/26     100.0
+kme_frac_hadamard8.v               0/0         -         6/6     100.0
+kme_frac_input.v                 36/36     100.0       56/56     100.0
+kme_frac_interp.v                  6/6     100.0       54/54     100.0
+kme_frac_interp_fir.v              2/2     100.0       16/16     100.0
+kme_frac_lane.v                  16/16     100.0       46/46     100.0
+kme_frac_regs.v                  48/48     100.0       36/36     100.0
+kme_frac_results.v                 9/9     100.0       18/18     100.0
+kme_frac_satd.v                    6/6     100.0       12/12     100.0
+kme_frac_seq.v                   17/17     100.0       58/58     100.0
+kme_frac_seq_geom.v                6/6     100.0         6/6     100.0
+kme_frac_seq_issue.v             37/37     100.0       62/62     100.0
+kme_frac_top.v                     0/0         -         6/6     100.0
+Total                          189/189     100.0     402/402     100.0
+==========================  ==========  ========  ==========  ========
+
+Of the 159 bins, 151 are hit and 8 are waived. The run with two jobs took
+3,629 s of wall time on the shared eight-core machine at a load average of
+25 to 50, so its times are upper bounds. Its builds took 6,186 s and its 56
+rows 604 s, summed over benches and rows. The build times of the large
+benches are listed below. A run with eight jobs was not made, because the
+machine was never idle.
+
+==============  =========  =========  ===================================
+Bench           Verilator  Compiler   Note
+==============  =========  =========  ===================================
+tb_frac_top     96 s       359 s      Over 20 minutes before the change
+tb_system       206 s      1,245 s    Both engines, integer points off
+tb_frac_input   \-         \-         1,315 s at ``-O1``, 64.5 s at ``-O0``
+                                      in a separate run
+==============  =========  =========  ===================================
+
+The figures of the table of files and the bins were read with
+``run_coverage.py --merge-only`` on the coverage files of that run, after
+frac_flat had been added and the two reset phase rows left out. frac_flat
+was run on its own with the same binary. The full target has not been run
+again since.
 
 Netlist Tests
 =============

@@ -948,6 +948,11 @@ each and 2,775 s in all, against 2,636 s for the 134 top-level rows that
 report their time. Every search row passes in Verilator, and the figures
 with the search list added are the same.
 
+In every other bench only the code that runs each cycle is compiled with
+``-O1``. The cold code (constructors and the coverage set-up
+function, which holds one call per point) is compiled with ``-O0``, because
+gcc spends minutes on that function at ``-O1`` in the larger benches.
+
 ``make coverage`` with eight jobs, started from an empty build folder, ran
 its 229 rows in 1,776 s of wall time and 4,051 s of processor time, of which
 the runs took 2,665 s and the builds of the twelve benches most of the rest.
