@@ -719,6 +719,12 @@ The three outside bins of the spatial predictors are waived, because a spatial p
 neighboring block of the same job, which the search keeps inside the same
 window. ``cover_waivers.txt`` gives the reason of each waiver on its own line.
 
+After the change to the search unit's grant order the random rows of the
+Verilator build no longer drew a 64x64 job with one reference at 10 bits, so
+the directed row top_b64_cif_noise_10 (two 352x288 noise jobs of that kind)
+holds bin ``cg_job.x_block_refs_depth.b64_x_one_x_ten``. The table below was
+taken before that change.
+
 The hits below were read by the report script from the merged coverage file of
 the top-level list. Each row ran once on its seed and plusargs in the
 Verilator build that ``make test-verilator`` makes, with ``--coverage-user``

@@ -15,6 +15,10 @@ takes those records and refines each vector to quarter-sample precision with
 HEVC's luma interpolation, and measures the bi-prediction of the two refined
 vectors. It is described in its own section below.
 
+The second companion block, the lookahead engine (`kme_la_top`), is specified
+and modelled, and its register unit is built. Its other units and its top level
+are not built yet (see its section below).
+
 ## Block diagram
 
 ```
@@ -63,7 +67,8 @@ vectors. It is described in its own section below.
 - Reference rings of 256 columns by 128 rows in fakeram7_64x256 banks, with a
   column guard that keeps reads on resident words, for one or two references.
 - Four search contexts sharing one pipelined 16x16 SAD array, dispatched by
-  predictor dependency, with 20x20 neighborhood reuse registers per context,
+  predictor dependency, with points granted oldest first and neighborhood
+  reads taking turns with points on each window port, with 20x20 neighborhood reuse registers per context,
   the zero, left, above, above-right and co-located predictors, the vector
   cost against the median predicted vector, a visited filter, the iteration
   cap, early exit and the edge flag.
@@ -135,6 +140,18 @@ The specification is in doc/frac_interface.rst, the unit design in
 doc/frac_design.rst and the test plan in doc/frac_test_plan.rst. The register
 header is sw/kme_frac_regs.h.
 
+## Lookahead engine
+
+The lookahead engine halves each picture, writes the lowres picture back to
+memory, searches every lowres 8x8 block against zero, one or two earlier
+lowres pictures with the integer engine's search, estimates each block's
+intra cost, and writes a cost map and a summary per picture. Its interface is
+specified in doc/la_interface.rst, its units in doc/la_design.rst and its
+tests in doc/la_test_plan.rst, with the register header sw/kme_la_regs.h.
+Its C reference model (dv/la_model) runs its self-test in `make test`. Of its
+RTL only the register unit `kme_la_regs` (rtl/kme_la.f) is built, with its
+unit testbench. `VERSION` reads 0x00000001, release 0.1.
+
 ## Building and testing
 
 The test command, which continuous integration runs:
@@ -144,15 +161,16 @@ make check
 ```
 
 It runs `make lint` (Verilator -Wall and slang on each shipped file list),
-`make test` (both reference models' self-tests, the unit testbenches, the
+`make test` (the three reference models' self-tests, the unit testbenches, the
 top-level tests of both engines and the system tests in the simulator), `make
 test-verilator` (the integer engine's top-level testbench built by Verilator,
 with one scenario), `make coverage` (line and branch coverage of the integer
 engine's shipped RTL and the functional cover points, with its top-level list
 and every unit list but the search one built and run in Verilator), `make
 coverage-frac` (line and branch coverage of the refinement engine's own RTL
-from its unit lists, built and run in Verilator), `make elab` (the
-elaboration check of synthesis on both tops, which refuses latches, loops, and
+and its functional cover points, from its unit lists and chosen rows of its
+top-level and system lists, built and run in Verilator), `make elab` (the
+elaboration check of synthesis on each shipped list, which refuses latches, loops, and
 undriven or multiply driven nets), `make formal` (the SymbiYosys proofs of
 dv/formal with their planted faults) and `make mutants` (the simulated rows of
 the mutant table of dv/mutants). `make test-frac` runs the refinement engine's
@@ -170,8 +188,11 @@ for every landing:
 | `make synth-frac` | The same for kme_frac_top |
 | `make study` | The search quality study of the integer engine on the quality sequences (dv/model/study) |
 | `make pnr` | Synthesis, then placement and routing of the whole kme_top in the OpenROAD flow, and a summary of its reports |
+| `make pnr-frac` | The same for the whole kme_frac_top, with the same settings and constraints |
 | `make equiv` | The equivalence check of the synthesized netlist against the RTL, by units, and of a routed netlist (`ROUTED=`) against the synthesized one |
+| `make equiv-frac` | The same for kme_frac_top |
 | `make netsim` | Two top-level scenarios on a gate-level netlist (`NETLIST=`, the synthesized one by default) from unknown values, with X checks |
+| `make netsim-frac` | Two refinement scenarios on a gate-level netlist of kme_frac_top, in the same way |
 
 The commands of the simulation, synthesis, layout and equivalence tools are
 kept in tools/, whose README gives their versions and the tool of each step.
@@ -181,47 +202,49 @@ The layout settings and constraints are in syn/. ffmpeg makes the test inputs
 ## Measured results
 
 The figures below were measured in this tree. Each names the make target that
-produced it. The layout, equivalence, netlist and synthesis figures of the
-integer engine (make pnr, make equiv, make netsim, make synth) were measured on
-release 1.0 and have not been run again since the release 1.1 change to its
-record path, job control and fetch engine. The throughput conditions are those
-of the requirements: 3840x256,
-two references, RX 64, RY 32, CAP 16, spatial and co-located predictors on,
-read latency uniform from 100 to 300 cycles and the stream always ready,
-averaged over CTU rows 1 and 2. The targets hold at 8 and at 10 bits.
+produced it. The integer engine's layout (make pnr) was last completed on
+release 1.0, and its two attempts on the present RTL were stopped in global
+routing (see known issues). Its synthesis, equivalence and netlist figures
+were measured on the present search RTL before kme_search.v was split into
+modules, a change of structure only. The throughput conditions are those of
+the requirements: 3840x256, two references, RX 64, RY 32, CAP 16, spatial and
+co-located predictors on, read latency uniform from 100 to 300 cycles and the
+stream always ready, averaged over CTU rows 1 and 2. The targets hold at 8 and
+at 10 bits.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Cycles per CTU, 16x16, 8 bits, testsrc2, mandelbrot, noise | 2,720 | 2,153, 2,148, 2,159 | make test (top_throughput_*_8) |
-| Cycles per CTU, 16x16, 10 bits, same generators | 2,720 | 2,212, 2,209, 2,212 | make test (top_throughput_*_10) |
-| Cycles per CTU, 8x8, 8 bits, same generators | 10,880 | 2,782, 2,761, 3,399 | make test (top_throughput_b8_*_8) |
-| Cycles per CTU, 8x8, 10 bits, same generators | 10,880 | 2,811, 2,862, 3,407 | make test (top_throughput_b8_*_10) |
+| Cycles per CTU, 16x16, 8 bits, testsrc2, mandelbrot, noise | 2,720 | 2,147, 2,159, 2,160 | make test (top_throughput_*_8) |
+| Cycles per CTU, 16x16, 10 bits, same generators | 2,720 | 2,206, 2,208, 2,214 | make test (top_throughput_*_10) |
+| Cycles per CTU, 8x8, 8 bits, same generators | 10,880 | 2,715, 2,702, 3,364 | make test (top_throughput_b8_*_8) |
+| Cycles per CTU, 8x8, 10 bits, same generators | 10,880 | 2,743, 2,818, 3,377 | make test (top_throughput_b8_*_10) |
 | AXI read traffic against one fetch per sample per CTU row, 3840x256 | 1.15 | 1.013 at 8 bits, 1.006 at 10 bits | make test (top_throughput_*) |
-| Cycles per CTU, 1280x720, two references, predictors, 8 and 10 bits | | 2,133 to 2,272 | make test (top_pred_hd_*) |
-| Cycles per CTU, 4096x2304, one job per block size | | 2,201 to 4,267 | make test-long |
+| Cycles per CTU, 1280x720, two references, predictors, 8 and 10 bits | | 2,128 to 2,266 | make test (top_pred_hd_*) |
+| Cycles per CTU, 4096x2304, one job per block size | | 2,201 to 4,267 (release 1.1, before the arbitration change) | make test-long |
 | Mean best cost against exhaustive search, mandelbrot pan, mandelbrot zoom | 1.05 | 1.030, 1.015 | make test (top_quality_pan_mandelbrot, top_quality_zoom) |
 | Mean best cost against exhaustive search, testsrc2 pan | 1.05 | 1.148 (missed, see known issues) | make test (top_quality_pan) |
 | The same pan, co-located predictor off from frame 2 | 1.05 | 1.247 (missed) | make test (top_quality_pan_coloc_off) |
 | The same pan, spatial predictors off from frame 2 | 1.05 | 1.230 (missed) | make test (top_quality_pan_spatial_off) |
 | Fetch read rate at 3840x256, latency 100 to 300, 32 reads in flight | | 9.8 bytes per cycle at 8 bits, 19.0 at 10 bits | make test (fetch_rate_8bit, fetch_rate_10bit) |
 | Loop from issue to best-cost update | 12 cycles | 11 cycles | make test (search checker) |
-| SAD array use, four contexts, 16x16 and 8x8 | | 63 %, 67 % | make test (search_util, search_b8_util) |
-| Search completion bound, 8x8 and 16x16, read ports always ready | | 46 + 98 x CAP cycles from dispatch to report, proved | make formal (search_bound) |
-| Line coverage of the shipped RTL, two exclusions | 90 % | 100.0 % (388 of 388 points) | make coverage |
-| Branch coverage of the shipped RTL, two exclusions | 90 % | 99.9 % (883 of 884 points, see known issues) | make coverage |
-| Functional cover points of the top-level list | every bin hit or waived | 102 bins, 99 hit, 3 waived with reasons | make coverage |
+| SAD array use, four contexts, 16x16 and 8x8 | | 63 %, 68 % | make test (search_util, search_b8_util) |
+| Longest wait of a grant, in cycles with its ports ready: neighborhood read, window point, reuse point, stream point, current tile, report | | 7, 7, 3, 64, 3, 3 cycles, asserted in every run | make test (search issue checker) |
+| Search completion bound, from dispatch to report, in cycles with every read port ready | | 66 + 78 x CAP for 8x8 and 16x16, 351 + 534 x CAP for 32x32 and 64x64, proved | make formal (search_bound) |
+| Line coverage of the shipped RTL, two exclusions | 90 % | @INTLINE@ | make coverage |
+| Branch coverage of the shipped RTL, two exclusions | 90 % | @INTBRANCH@ | make coverage |
+| Functional cover points of the top-level list | every bin hit or waived | @INTBINS@ | make coverage |
 | Formal proofs: ring hazard rule, no search context lost or duplicated, search completion bound | proved | all three proved by k-induction at full size, each planted fault found | make formal |
-| Mutant table of the integer engine, rows 1 to 96 | at most 2 waived, no survivor | 74 killed, 7 proved equivalent, 2 waived, 12 retired, 1 survivor (row 78, see known issues) | make mutants, make mutants-proofs |
-| Setup slack at 333 MHz, slow corner, routed | 0 ps or more | +294 ps, TNS 0 | make pnr |
-| Hold slack at the fast corner, routed | 0 ps or more | -0.6 ps on one endpoint (missed, see known issues) | make pnr |
-| Router DRC violations, unrouted nets | 0 | 0, 0 | make pnr |
-| Layout | | 580 x 580 um die, 86 macros, 771,436 cells (without fill, decap and tap), 88,748 registers, 0.481 utilization outside the macros | make pnr |
-| Setup slack of the synthesized netlist, layout estimate and before buffering | | +101 ps, -22 ps | make synth |
-| Cells, registers, area of the synthesized netlist | | 538,958 cells, 88,796 registers, 199,420 um2 | make synth |
-| Equivalence with the RTL: 11 units, the flat synthesized netlist, the routed netlist | proved | all proved, 7 minutes with the routed netlist | make equiv (ROUTED=) |
-| Gate-level runs from unknown values: one 352x288 job, an abort and a new job | pass | 2 of 2 pass on the synthesized and on the routed netlist, 41,255 and 15,265 cycles | make netsim (NETLIST=) |
-| Tests of the integer engine | | 190 unit and 137 top-level tests pass, three top-level tests are listed known issues, model self-test 67 checks | make test |
-| Wall time of the continuous integration run, 8 cores, clean clone | 30 minutes | 32 min 38 s (make coverage 705 s, make coverage-frac 271 s) | .ci/run |
+| Mutant table of the integer engine, rows 1 to 96 | at most 2 waived, no survivor | 74 killed, 8 proved equivalent, 2 waived (49, 78), 12 retired, no survivor | make mutants, make mutants-proofs |
+| Setup slack at 333 MHz, slow corner, routed (release 1.0) | 0 ps or more | +294 ps, TNS 0 | make pnr |
+| Hold slack at the fast corner, routed (release 1.0) | 0 ps or more | -0.6 ps on one endpoint (missed, see known issues) | make pnr |
+| Router DRC violations, unrouted nets (release 1.0) | 0 | 0, 0 | make pnr |
+| Layout (release 1.0) | | 580 x 580 um die, 86 macros, 771,436 cells (without fill, decap and tap), 88,748 registers, 0.481 utilization outside the macros | make pnr |
+| Setup slack of the synthesized netlist, layout estimate and before buffering | | +72 ps, 0 ps | make synth |
+| Cells, registers, area of the synthesized netlist | | 538,616 cells, 88,907 registers, 199,435 um2 | make synth |
+| Equivalence with the RTL: 11 units and the flat synthesized netlist | proved | all proved, 19 minutes 26 seconds; no routed netlist of this RTL exists | make equiv |
+| Gate-level runs from unknown values on the synthesized netlist: one 352x288 job, an abort and a new job | pass | 2 of 2 pass, 41,587 and 15,086 cycles | make netsim |
+| Tests of the integer engine | | @INTTESTS@ | make test |
+| Wall time of the continuous integration run, 8 cores, clean clone | 30 minutes | @CITIME@ | .ci/run |
 
 The refinement engine's figures are listed below. Its throughput rows use the
 integer engine's conditions above, with the integer model's records fed at
@@ -235,16 +258,28 @@ with the same skip rule, over two frame pairs of each 352x288 sequence with
 |---|---|---|---|
 | Cycles per CTU, 16x16, two references, 8 bits, 10 bits | 2,720 | 2,139, 2,271 | make test (frac_perf_b16_8, frac_perf_b16_10) |
 | Cycles per CTU, 8x8, two references, 8 bits, 10 bits | 10,880 | 2,986, 3,106 | make test (frac_perf_b8_8, frac_perf_b8_10) |
+| Cycles per CTU, 8x8, two references, records back to back, and cycles in which the sequencer waited on its input | 10,880 | 2,986, 0 cycles | make test (frac_perf_b8_input_wait) |
+| The same with bursts of 128 records after pauses of 3,000 cycles | 10,880 | 3,209, 33 cycles (listed known issue) | make test (frac_burst_b8_input_wait) |
 | AXI read traffic against one fetch per sample per CTU row, 3840x256 | 1.15 | 1.013 at 8 bits, 1.007 at 10 bits | make test (frac_perf_*) |
 | Mean refined cost against the exhaustive search, testsrc2 pan, mandelbrot pan, zoom | 1.02 | 1.0016, 1.0033, 1.0028 | make test (frac_quality_*) |
 | Decision latency, issue of a round's last slot to the decision | 20 cycles | 12 cycles | make test (lane checker, unit_frac_lane) |
 | Slot rate while a round issues, every port ready | 1 a cycle | 1.000 (54,336 slots in 54,336 cycles) | make test (frac_seq_rate) |
-| Line and branch coverage of the refinement engine's own RTL | 90 % | 100.0 % (188 of 188 lines, 396 of 396 branches), no exclusion | make coverage-frac |
-| Formal proofs: record order, window reads and releases, input FIFO | proved | all three proved by k-induction at full size, each planted fault found | make formal (frac_records, frac_window, frac_input_fifo) |
-| Mutant rows 97 to 126, drawn across the refinement engine's units | at most 2 waived, no survivor | 28 killed, 2 survivors (rows 103 and 122, see known issues) | make mutants |
-| Setup slack of the synthesized netlist, layout estimate and before buffering | | +37 ps, +156 ps | make synth-frac |
-| Cells, registers, area of the synthesized netlist | | 543,378 cells, 62,226 registers, 195,808 um2 | make synth-frac |
-| Tests | | 39 unit, 35 top-level and 14 system tests pass, model self-test 137 checks | make test |
+| Completion bound of each block, stated in the design document | checked in every run | least slack 2 cycles over 83,752 blocks (top level), 1 cycle over 26,337 blocks (system) | make test (frac bound checker) |
+| Line and branch coverage of the refinement engine's own RTL, unit, top-level and system rows | 90 % | @FRACCOV@ | make coverage-frac |
+| Functional cover points of the refinement top-level bench | every bin hit or waived | @FRACBINS@ | make coverage-frac |
+| Formal proofs: input FIFO, record order from the sequencer, bi pairing of both lanes' final tiles, result records, window reads and releases | proved | all five proved by k-induction at full size, each cover reached (the window proof's at a CTU release), each planted fault found | make formal |
+| Mutant rows 97 to 126, drawn across the refinement engine's units | at most 2 waived, no survivor | 28 killed, 2 proved equivalent (103, 122), no survivor, none waived | make mutants, make mutants-proofs |
+| Setup slack at 333 MHz, slow corner, routed | 0 ps or more | +439.0 ps, TNS 0 | make pnr-frac |
+| Hold slack at the fast corner, routed | 0 ps or more | +11.8 ps, TNS 0 | make pnr-frac |
+| Setup slack at the fast corner, hold slack at the slow corner, routed | 0 ps or more | +1,157.4 ps, +70.3 ps | make pnr-frac |
+| Router DRC violations, unrouted nets | 0 | 0, 0 | make pnr-frac |
+| Layout, the whole block | | 580 x 580 um die, 81 macros, 725,093 cells, 62,061 registers, 0.443 utilization outside the macros, 83 minutes of stage time, 9.8 GB | make pnr-frac |
+| Setup slack of the synthesized netlist, layout estimate | | +17 ps | make synth-frac |
+| Cells, registers, area of the synthesized netlist | | 545,477 cells, 62,226 registers, 195,903 um2 | make synth-frac |
+| Equivalence with the RTL: 11 units, the flat synthesized netlist, the routed netlist | proved | all proved, 17 minutes 50 seconds, routed against flat 24 s | make equiv-frac (ROUTED=) |
+| Gate-level runs from unknown values on the synthesized netlist: one reference at 16x16, two references at 32x32 | pass | 2 of 2 pass, 54,111 and 72,335 cycles | make netsim-frac |
+| Tests | | @FRACTESTS@ | make test |
+| Lookahead model self-test and register unit rows | | 118 checks pass, 3 unit rows pass | make test (model-test, unit_la_regs*) |
 
 ## Known issues
 
@@ -277,59 +312,73 @@ The known issues are listed below, each with its reason.
   The testsrc2 crop moves (4, 2) and (4, 4) in alternate frames, because the
   crop rounds the row offset to even on a 4:2:0 source. The mandelbrot pan and
   zoom meet the target.
-- The routed layout misses hold at the fast corner by 0.6 ps on one endpoint
-  (u_cur_buf.fifo_row_reg[4][0], from u_fetch.u_rd.out_row_reg[0]), so
-  `make pnr` exits with an error. Setup, routing and DRC are met. The first
-  layout missed hold by 5.3 ps on 24 endpoints, and a hold margin of 20 ps
-  from global routing on gave the figure above. A hold repair after routing
-  has not been tried.
-- `make pnr` takes about 70 minutes of stage time and up to 11.3 GB, and runs
-  outside continuous integration. A change to syn/config.mk or its hooks
-  needs build/pnr removed before the next run.
+- The integer engine has no routed layout of its present RTL. The last
+  complete layout (release 1.0) missed hold at the fast corner by 0.6 ps on
+  one endpoint (u_cur_buf.fifo_row_reg[4][0]) with setup, routing and DRC met.
+  Two attempts on release 1.1 were stopped in global routing: with a hold
+  margin of 50 ps, and with 20 ps before routing and a repair of 5 ps on the
+  routed wires, which passes on the refinement engine. In both, clock tree
+  synthesis left 60,000 to 81,000 ends below the margin, the repair stopped at
+  its limit of a fifth of the cells (about 130,000 buffers) with the register
+  port's input registers still 330 ps short, and global routing began about
+  49,000 tracks over capacity. The hold shortfall comes from the 50 ps clock
+  uncertainty, which the constraints apply to hold as well as setup, against
+  a minimum input delay of 60 ps and the whole clock insertion delay. The next
+  attempt should give hold its own uncertainty and raise the repair's buffer
+  limit. No routed netlist of the present RTL exists, so the equivalence
+  check and the netlist runs of the integer engine cover the synthesized
+  netlist only.
+- `make pnr` and `make pnr-frac` each take 70 to 85 minutes of stage time and
+  up to 11.3 GB, and run outside continuous integration. A change to
+  syn/config.mk or its hooks needs the layout's build folder removed before
+  the next run.
 - `make equiv` proves the flat netlist through a second synthesis that keeps
   ten units in place, because one proof of the flat netlist against the RTL
-  had no answer after 38 minutes.
-- The netlist runs cover only jobs of 16x16 blocks with one reference and no
-  predictors or field, so the second reference, the predictors and the field
-  do not run at gate level. Their 16,056 flops without a reset stay unknown
-  and are listed in dv/netsim/x_allowed.txt. Every flop with a reset is
-  checked known.
-- The search completion bound is proved for 8x8 and 16x16 blocks only, with
-  every read port ready in every cycle and each neighborhood read granted
-  within 12 cycles, which is assumed. The design does not keep that grant in
-  every case (three Verilator runs of the coverage list wait longer), so the
-  bound does not cover every search. The point issue skips a context whose window port is not
-  ready and moves its pointer past it, so a context's predictor point can
-  wait longer than its share when the two window ports are ready at
-  different times.
+  had no answer after 38 minutes. `make equiv-frac` does the same with eleven
+  units of the refinement engine. The routed refinement netlist was proved
+  against the flat netlist by that step alone, and the routed netlist has not
+  been simulated.
+- The integer engine's netlist runs cover only jobs of 16x16 blocks with one
+  reference and no predictors or field, so the second reference, the
+  predictors and the field do not run at gate level. Their 16,086 flops
+  without a reset stay unknown and are listed in dv/netsim/x_allowed.txt.
+  Every flop with a reset is checked known. The refinement engine's runs list
+  their unknown flops without a reset in dv/netsim/x_allowed_frac*.txt.
+- No wait of the search unit is bounded in absolute cycles: every grant bound
+  and the completion bound count only cycles in which the request's read
+  ports are ready, which the window and current buffer contracts leave open.
+  The 32x32 and 64x64 bound assumes 16 tiles a point and is loose.
 - The ring hazard proof follows ring columns, not rows, and assumes the
   fetch engine's and the search controller's contracts at the window's ports,
   which the bound checker checks in every test.
 - Mutant row 78 (the reset value of the search unit's stream mode register)
-  survives. make mutants reports it as a listed known issue without failing.
-  job_clear reloads the register before every job, so no test sees it, and a
-  proof from reset over the search unit with the SAD array and reuse
-  registers cut did not hold, because it compares operands that those blocks
-  read only with their valid. Rows 51 and 91 are proved from a reset cycle with
-  SymbiYosys rather than eqy, because eqy starts from an arbitrary state. The
-  proved rows run in make mutants-proofs, outside continuous integration,
-  because row 91 alone takes about 12 minutes. kme_ram_sp has no live row and
-  kme_search_vcost one, because the fixed operator list has no further line in
-  either file.
-- The run of make coverage after the release 1.1 change misses one branch
-  point of the shipped RTL, the halt arm of the field writer's address state
-  (kme_fetch_field.v line 184). The unit row fetch_stop_field_sum stops the
-  fetch engine in the sum state one cycle earlier, and no row now stops it in
-  the address state. Line and branch coverage stay above the 90 % target.
-- The continuous integration run takes 32 min 38 s on eight cores, above the
-  half-hour aim, because the refinement engine adds its tests, its coverage
-  run (271 s), three proofs and thirty mutant rows.
-- Mutant rows 103 and 122 (reset values of the record input's walk-done flag
-  and CTU row, both loaded at frame start before the input opens) survive,
-  and make mutants reports them as listed known issues. A proof from reset
-  cannot hold while the input FIFO's macro gives free read data to each copy,
-  and a proof with the macro read alike by both copies did not finish in 25
-  minutes.
+  is waived in place of row 41, which is now proved equivalent. job_clear
+  reloads the register before every job, so no test sees it, and proofs of
+  the search unit from a start shared by both copies were stopped unfinished
+  (the last after 36 minutes). Rows 41, 103 and 122 are proved from one start
+  state shared by both copies, with the RAM macros' read data shared and their
+  pins compared (dv/mutants/README.rst). The proved rows run in make
+  mutants-proofs, outside continuous integration. kme_ram_sp has no live row
+  and kme_search_vcost one, because the fixed operator list has no further
+  line in either file.
+- The refinement engine's completion bound is stated in its design document
+  and checked in every simulation run, with least slacks of 1 and 2 cycles,
+  but it is not proved. Its environment limits (output stalls and grant waits
+  under 4,096 cycles in a row, a CTU opening within 262,144) are asserted in
+  every run. The frac_window proof reaches its release cover by leaving each
+  block's tile grid free, a sound over-approximation.
+- The refinement engine's input reads its FIFO memory only in cycles without
+  a write, so a burst of records into an empty FIFO after a long pause makes
+  the sequencer wait on its input for 33 cycles in a 240-CTU job
+  (frac_burst_b8_input_wait, listed as known). With records back to back it
+  never waits.
+- The quarter round never waited on the previous block in any run, so its cover
+  bin is waived and that wait rests on reasoning. Seven bins of resets in each
+  job phase are waived in the Verilator run only, because frac_reset_phases and
+  frac_reset_drain_long end in a fault of Verilator 5.052's coroutine runtime;
+  both rows pass in the simulator, whose logs show those bins hit.
+- The continuous integration run takes @CITIME@ on eight cores. It has not
+  been timed on two cores.
 - The three "outside the window" bins of the spatial predictors are waived,
   because a spatial predictor is a neighbor's final vector of the same job,
   which its own search kept inside the same window.
@@ -337,41 +386,23 @@ The known issues are listed below, each with its reason.
   runs. The other lists reach every point, and Verilator compiles the search
   bench unoptimized. The simulator and Verilator draw different random
   streams, so the randomized settings of top-level rows differ between them
-  (the testsrc2 pan gives 1.146 in Verilator).
+  (the testsrc2 pan gives 1.146 in Verilator). After the arbitration change
+  the random rows no longer reached one cover bin in Verilator, which
+  top_b64_cif_noise_10 now reaches.
 - The four reuse register arrays take more than half of the gates by the
   rough count that synthesis prints, and are the first candidate for area
   work.
-- slang reports three warnings (unused ports kept for the block's
-  interfaces and the results unit's idle, read by its checker). Verilator waives the same
-  cases in rtl/lint/waivers.vlt.
+- slang reports three warnings on kme_top (unused ports kept for the block's
+  interfaces and the results unit's idle, read by its checker). Verilator
+  waives the same cases in rtl/lint/waivers.vlt. On kme_frac_top every slang
+  warning is waived by name in rtl/lint/slang_frac_waivers.txt.
 - The register port takes at most one write and one read every two cycles.
-- The integer engine's layout, equivalence check and netlist runs were not
-  run again after the release 1.1 change, which carries the predicted vector
-  through the search and results units, gives job control its flushed end and
-  lets a parameter remove the fetch engine's field path. Their figures above
-  are those of release 1.0.
-- The refinement engine has been synthesized (make synth-frac) but not laid
-  out, and its netlist has not been checked for equivalence or simulated. Its
-  tightest paths (+37 ps by the layout estimate) run from the interpolator's
-  phase decode registers (fanout about 190) through the vertical filters.
-- The refinement engine has no functional cover points yet. Its line and
-  branch coverage comes from its unit benches, because the top-level bench
-  takes over 20 minutes to compile in Verilator.
-- The frac_window proof reaches no guard release within its cover depth,
-  because the first CTU needs at least 1,088 slots, so the release path is
-  shown by the proof and the simulation checks only.
-- slang reports seven warnings on kme_frac_top: the sequencer's unused
-  ``ctu_row_first`` and ``dec_cand`` ports and five nets read only by the
-  top's bound checker. Verilator waives them in rtl/lint/waivers.vlt.
-- Weaknesses seen by reasoning, none reachable under the design's contracts:
-  the results unit's ``trl_sent`` is not gated by reset, the input's TREADY
-  is not gated by ``job_clear`` (job control never starts a job with a beat
-  on offer to a stopped input), and lane 1's decision fields are undefined in
-  a one-reference job, where the sequencer ignores them. In an input burst
-  longer than the input's prefetch stage the next blocks wait for an idle
-  input cycle, at most about 128 cycles once when the FIFO fills.
 - The system bench gives each engine its own memory object, holding a copy
   of the same pictures, rather than one memory with two ports, because the
   memory model keeps each port's reads in flight and reset in the object.
-- kme_fetch.v (675 lines) and kme_search.v (865 lines) are past the house
-  split guide of about 600 lines.
+- kme_search.v is 682 lines after its split into modules, of which 133 are
+  ports and about 30 are logic, the rest being the instances and their nets.
+  kme_fetch.v (675 lines) is past the house guide of about 600 lines and is
+  split with the lookahead engine's change to it.
+- The lookahead engine's units other than its registers, its top level,
+  testbench, coverage, proofs, mutant rows and layout are not built yet.
