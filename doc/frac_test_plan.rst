@@ -657,7 +657,9 @@ netsim_frac_two_ref   72,335  949 s      1,240            Pass
 
 Every unknown flop at the trailers was of a listed register without a reset.
 The jobs themselves took 53,672 and 71,874 cycles, as in RTL runs of the
-same plusargs and seeds. The routed netlist has not been simulated.
+same plusargs and seeds. The routed netlist of the same synthesized netlist
+(62,061 flops) passed both scenarios, with the same cycle counts and the same
+unknown flops at the trailers, in 157 s and 90 s on a lighter load.
 
 Equivalence Check
 -----------------
