@@ -277,7 +277,7 @@ with the same skip rule, over two frame pairs of each 352x288 sequence with
 | Setup slack of the synthesized netlist, layout estimate | | +17 ps | make synth-frac |
 | Cells, registers, area of the synthesized netlist | | 545,477 cells, 62,226 registers, 195,903 um2 | make synth-frac |
 | Equivalence with the RTL: 11 units, the flat synthesized netlist, the routed netlist | proved | all proved, 17 minutes 50 seconds, routed against flat 24 s | make equiv-frac (ROUTED=) |
-| Gate-level runs from unknown values on the synthesized netlist: one reference at 16x16, two references at 32x32 | pass | 2 of 2 pass, 54,111 and 72,335 cycles | make netsim-frac |
+| Gate-level runs from unknown values on the synthesized and the routed netlist: one reference at 16x16, two references at 32x32 | pass | 2 of 2 pass on each, 54,111 and 72,335 cycles | make netsim-frac (NETLIST=) |
 | Tests | | @FRACTESTS@ | make test |
 | Lookahead model self-test and register unit rows | | 118 checks pass, 3 unit rows pass | make test (model-test, unit_la_regs*) |
 
@@ -336,8 +336,10 @@ The known issues are listed below, each with its reason.
   ten units in place, because one proof of the flat netlist against the RTL
   had no answer after 38 minutes. `make equiv-frac` does the same with eleven
   units of the refinement engine. The routed refinement netlist was proved
-  against the flat netlist by that step alone, and the routed netlist has not
-  been simulated.
+  against the flat netlist by that step alone, not by a whole run of make
+  equiv-frac with ROUTED. The refinement engine's netlist runs cover single
+  8-bit jobs only, with no 10-bit job, abort, read error or queued job at gate
+  level.
 - The integer engine's netlist runs cover only jobs of 16x16 blocks with one
   reference and no predictors or field, so the second reference, the
   predictors and the field do not run at gate level. Their 16,086 flops
