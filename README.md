@@ -230,9 +230,9 @@ at 10 bits.
 | SAD array use, four contexts, 16x16 and 8x8 | | 63 %, 68 % | make test (search_util, search_b8_util) |
 | Longest wait of a grant, in cycles with its ports ready: neighborhood read, window point, reuse point, stream point, current tile, report | | 7, 7, 3, 64, 3, 3 cycles, asserted in every run | make test (search issue checker) |
 | Search completion bound, from dispatch to report, in cycles with every read port ready | | 66 + 78 x CAP for 8x8 and 16x16, 351 + 534 x CAP for 32x32 and 64x64, proved | make formal (search_bound) |
-| Line coverage of the shipped RTL, two exclusions | 90 % | @INTLINE@ | make coverage |
-| Branch coverage of the shipped RTL, two exclusions | 90 % | @INTBRANCH@ | make coverage |
-| Functional cover points of the top-level list | every bin hit or waived | @INTBINS@ | make coverage |
+| Line coverage of the shipped RTL, two exclusions | 90 % | 100.0 % (397 of 397 points) | make coverage |
+| Branch coverage of the shipped RTL, two exclusions | 90 % | 100.0 % (884 of 884 points) | make coverage |
+| Functional cover points of the top-level list | every bin hit or waived | 102 bins, 99 hit, 3 waived with reasons | make coverage |
 | Formal proofs: ring hazard rule, no search context lost or duplicated, search completion bound | proved | all three proved by k-induction at full size, each planted fault found | make formal |
 | Mutant table of the integer engine, rows 1 to 96 | at most 2 waived, no survivor | 74 killed, 8 proved equivalent, 2 waived (49, 78), 12 retired, no survivor | make mutants, make mutants-proofs |
 | Setup slack at 333 MHz, slow corner, routed (release 1.0) | 0 ps or more | +294 ps, TNS 0 | make pnr |
@@ -243,8 +243,8 @@ at 10 bits.
 | Cells, registers, area of the synthesized netlist | | 538,616 cells, 88,907 registers, 199,435 um2 | make synth |
 | Equivalence with the RTL: 11 units and the flat synthesized netlist | proved | all proved, 19 minutes 26 seconds; no routed netlist of this RTL exists | make equiv |
 | Gate-level runs from unknown values on the synthesized netlist: one 352x288 job, an abort and a new job | pass | 2 of 2 pass, 41,587 and 15,086 cycles | make netsim |
-| Tests of the integer engine | | @INTTESTS@ | make test |
-| Wall time of the continuous integration run, 8 cores, clean clone | 30 minutes | @CITIME@ | .ci/run |
+| Tests of the integer engine | | 191 unit and 139 top-level tests pass, three top-level tests are listed known issues, model self-test 67 checks | make test |
+| Wall time of the continuous integration run, 8 cores, clean clone, empty HOME | 30 minutes | 21 min 30 s | .ci/run |
 
 The refinement engine's figures are listed below. Its throughput rows use the
 integer engine's conditions above, with the integer model's records fed at
@@ -265,8 +265,8 @@ with the same skip rule, over two frame pairs of each 352x288 sequence with
 | Decision latency, issue of a round's last slot to the decision | 20 cycles | 12 cycles | make test (lane checker, unit_frac_lane) |
 | Slot rate while a round issues, every port ready | 1 a cycle | 1.000 (54,336 slots in 54,336 cycles) | make test (frac_seq_rate) |
 | Completion bound of each block, stated in the design document | checked in every run | least slack 2 cycles over 83,752 blocks (top level), 1 cycle over 26,337 blocks (system) | make test (frac bound checker) |
-| Line and branch coverage of the refinement engine's own RTL, unit, top-level and system rows | 90 % | @FRACCOV@ | make coverage-frac |
-| Functional cover points of the refinement top-level bench | every bin hit or waived | @FRACBINS@ | make coverage-frac |
+| Line and branch coverage of the refinement engine's own RTL, unit, top-level and system rows | 90 % | 100.0 % (189 of 189 lines, 402 of 402 branches), no exclusion | make coverage-frac |
+| Functional cover points of the refinement top-level bench | every bin hit or waived | 159 bins, 151 hit and 8 waived with reasons in the Verilator run (158 hit and 1 waived in the simulator logs of make test-frac) | make coverage-frac |
 | Formal proofs: input FIFO, record order from the sequencer, bi pairing of both lanes' final tiles, result records, window reads and releases | proved | all five proved by k-induction at full size, each cover reached (the window proof's at a CTU release), each planted fault found | make formal |
 | Mutant rows 97 to 126, drawn across the refinement engine's units | at most 2 waived, no survivor | 28 killed, 2 proved equivalent (103, 122), no survivor, none waived | make mutants, make mutants-proofs |
 | Setup slack at 333 MHz, slow corner, routed | 0 ps or more | +439.0 ps, TNS 0 | make pnr-frac |
@@ -278,7 +278,7 @@ with the same skip rule, over two frame pairs of each 352x288 sequence with
 | Cells, registers, area of the synthesized netlist | | 545,477 cells, 62,226 registers, 195,903 um2 | make synth-frac |
 | Equivalence with the RTL: 11 units, the flat synthesized netlist, the routed netlist | proved | all proved, 17 minutes 50 seconds, routed against flat 24 s | make equiv-frac (ROUTED=) |
 | Gate-level runs from unknown values on the synthesized and the routed netlist: one reference at 16x16, two references at 32x32 | pass | 2 of 2 pass on each, 54,111 and 72,335 cycles | make netsim-frac (NETLIST=) |
-| Tests | | @FRACTESTS@ | make test |
+| Tests | | 41 unit, 42 top-level and 15 system tests pass, one top-level test is a listed known issue, model self-test 137 checks | make test |
 | Lookahead model self-test and register unit rows | | 118 checks pass, 3 unit rows pass | make test (model-test, unit_la_regs*) |
 
 ## Known issues
@@ -379,8 +379,9 @@ The known issues are listed below, each with its reason.
   job phase are waived in the Verilator run only, because frac_reset_phases and
   frac_reset_drain_long end in a fault of Verilator 5.052's coroutine runtime;
   both rows pass in the simulator, whose logs show those bins hit.
-- The continuous integration run takes @CITIME@ on eight cores. It has not
-  been timed on two cores.
+- The continuous integration run took 21 min 30 s on eight cores of an
+  otherwise idle machine. It has not been timed with two jobs, so its time on
+  a machine of two cores is not known.
 - The three "outside the window" bins of the spatial predictors are waived,
   because a spatial predictor is a neighbor's final vector of the same job,
   which its own search kept inside the same window.
