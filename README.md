@@ -4,7 +4,7 @@ Kiang-ME is an integer motion-estimation engine for HEVC- and AV1-class video
 encoders. It walks a picture in 64x64 CTUs, loads the current CTU and a sliding
 window of each reference picture into on-chip SRAM, and runs a predictive
 diamond search for every block. One 16x16 SAD array evaluates one candidate per
-cycle, shared by four search contexts in round-robin order. Results leave as
+cycle, shared by four interleaved search contexts. Results leave as
 128-bit records on an AXI4-Stream port. The RTL is Verilog-2005 for one
 333 MHz clock on ASAP7. This is release 1.1 of the integer engine (register
 `VERSION` reads 0x00000101), whose records carry the predicted vector of each
@@ -183,7 +183,7 @@ for every landing:
 |---|---|
 | `make test-long` | One 4096x2304 job per block size |
 | `make coverage-full` | `make coverage` with the search unit list as well |
-| `make mutants-proofs` | The mutant rows proved equivalent by eqy or by a proof from reset |
+| `make mutants-proofs` | The mutant rows proved equivalent by eqy, by a proof from reset or by a proof from a start shared by both copies |
 | `make synth` | Synthesis of the whole design at the slow corner, with the ten worst paths |
 | `make synth-frac` | The same for kme_frac_top |
 | `make study` | The search quality study of the integer engine on the quality sequences (dv/model/study) |
