@@ -380,8 +380,13 @@ The known issues are listed below, each with its reason.
   frac_reset_drain_long end in a fault of Verilator 5.052's coroutine runtime;
   both rows pass in the simulator, whose logs show those bins hit.
 - The continuous integration run took 21 min 30 s on eight cores of an
-  otherwise idle machine. It has not been timed with two jobs, so its time on
-  a machine of two cores is not known.
+  otherwise idle machine. Its time on two cores is not known. A run of the
+  same tree with two jobs, held to two cores, took 25 min 8 s for make lint,
+  make test and make test-verilator, and had run 87 of the 244 rows of make
+  coverage 11 minutes later, when it was stopped at the end of the working
+  session. make coverage-frac, make elab, make formal and make mutants were
+  not reached, so the whole run may come near the 120-minute limit of such a
+  machine.
 - The three "outside the window" bins of the spatial predictors are waived,
   because a spatial predictor is a neighbor's final vector of the same job,
   which its own search kept inside the same window.
