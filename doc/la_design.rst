@@ -7,7 +7,7 @@ Kiang-ME Lookahead Engine: Design
 This document describes the units inside ``kme_la_top`` and the contracts
 between them. What is seen at the block's ports is specified in the Kiang-ME
 Lookahead Engine: Interface document. Only the register unit is built yet,
-and this document is release 0.1 of its design. Widths and fields are named in
+and this document is release 0.2 of its design. Widths and fields are named in
 ``rtl/include/kme_la_defs.vh``, which includes the integer engine's
 ``kme_defs.vh``.
 
@@ -216,6 +216,166 @@ response is the job's completion. On ``job_stop`` it issues no new AW, sends
 the W beats of every burst whose AW was sent, and reports idle once every
 response is in. It releases the slot after the CTU's last lowres row has been
 read.
+
+Unit Ports
+==========
+
+The ports below are the contracts between the units. Every unit has ``clk``,
+``rst_n``, ``job_clear`` and ``job_stop`` with the integer engine's meaning,
+and an ``idle`` output. Widths name the macros of ``kme_defs.vh`` and
+``kme_la_defs.vh`` without their ``KME_`` prefix. CTU k of a job, counted in
+walk order from 0, is held in current slot k mod 4, because the fetch engine
+fills the slots in turn from slot 0 at frame start. Each unit that needs CTU
+positions runs its own ``kme_ctu_walk`` over WL by HL, so no walk is shared.
+A tile read returns 16 rows of 16 samples of 10 bits, row-major, sample (r,
+c) at bits 10(16r + c) + 9 to 10(16r + c).
+
+Current buffer consumers
+------------------------
+
+With CONSUMERS = N the read and release ports of ``kme_cur_buf`` become the
+vectors listed below, consumer k in bits k, 2k + 1 to 2k or the k-th tag. With
+N = 1 they are the ports of today. The lookahead engine numbers its consumers
+0 search, 1 intra estimate and 2 writer (``KME_LA_CB_*``).
+
+=================  ===  ===============  ==============================================
+Port               Dir  Width            Use
+=================  ===  ===============  ==============================================
+``release_valid``  in   N                Consumer k has finished with ``release_slot``
+``release_slot``   in   2N               Slot of each release
+``rd_valid``       in   N                Tile read request of each consumer
+``rd_ready``       out  N                Request granted
+``rd_slot``        in   2N               Slot of each request
+``rd_trow``        in   2N               Tile row of each request
+``rd_tcol``        in   2N               Tile column of each request
+``rd_tag``         in   N x TAG_W        Tag of each request, returned with its tile
+``rs_valid``       out  N                One-hot, the consumer whose tile returns
+``rs_tag``         out  TAG_W            Tag of the returning tile
+``rs_tile``        out  TILE_BITS        The tile
+=================  ===  ===============  ==============================================
+
+Search, predictor and fetch changes
+-----------------------------------
+
+``kme_search`` gains the input ``prm_no_ref``, high for a job with no
+reference, which the other engines tie low. ``kme_pred`` gains the parameter
+``COLOC``. With ``COLOC`` = 0 its co-located and field ports stay in place
+but are not read, its field outputs are low, and the logic behind them is
+removed by generate. ``kme_fetch`` gains the parameter ``REDUCE`` and the
+inputs listed below, which the other engines tie to the values given.
+
+===================  ===============  ============================================  =================
+Port                 Width            Use with REDUCE = 1                           Tie with REDUCE = 0
+===================  ===============  ============================================  =================
+``prm_cur_width``    WIDTH_W          W of the current picture                      ``prm_width``
+``prm_cur_height``   HEIGHT_W         H of the current picture                      ``prm_height``
+``prm_ref_pitch``    16               Pitch of the lowres references                ``prm_pitch``
+``prm_no_ref``       1                The job has no reference                      0
+===================  ===============  ============================================  =================
+
+With REDUCE = 1, ``prm_width`` and ``prm_height`` are WL and HL, which the walk
+and the band reader use, and ``prm_pitch`` is the current picture's pitch.
+FIELD is 0 in the lookahead engine, so the fetch engine's write channels are
+not used and the writer owns them.
+
+Intra estimate
+--------------
+
+``kme_la_intra`` has the ports listed below besides the common ones.
+
+==================  ===  ===============  ==================================================
+Port                Dir  Width            Use
+==================  ===  ===============  ==================================================
+``prm_ten_bit``     in   1                Bit depth
+``prm_low_width``   in   WIDTH_W          WL
+``prm_low_height``  in   HEIGHT_W         HL
+``ia_valid``        in   1                A results half is allocated to the next CTU
+``ia_ready``        out  1                The intra estimate takes it
+``ia_half``         in   1                The half
+``cb_slot_full``    in   4                ``slot_full`` of the current buffer
+``cb_rd_*``         \-   \-               Consumer 1 of the current buffer read port
+``cb_rs_*``         \-   \-               Its returning tiles, ``cb_rs_valid`` its own bit
+``cb_release_*``    out  \-               Consumer 1's release, after the CTU's last read
+``ir_valid``        out  1                An intra result
+``ir_ready``        in   1                The results unit takes it
+``ir_half``         out  1                Half of the block's CTU
+``ir_index``        out  BLOCK_IDX_W      Block index in the CTU, 8 x block row + column
+``ir_cost``         out  INTRA_COST_W     Intra cost
+``ir_mode``         out  INTRA_MODE_W     Mode code
+==================  ===  ===============  ==================================================
+
+Results
+-------
+
+``kme_la_results`` takes the search unit's ``res_ctu_*`` and ``res_done_*``
+outputs on ports named as those of ``kme_results`` (``ctu_valid``,
+``ctu_ready``, ``ctu_nrec``, ``done_*``), with the same rules: a CTU is
+allocated a half at the ``ctu`` handshake, and a finished search is taken in
+the cycle of ``done_valid`` without backpressure. ``ctu_ready`` is high only
+when a half is free. The search unit hands every CTU over, one with no
+search included, so the k-th allocation is CTU k. The other ports are listed
+below.
+
+==================  ===  ===============  ==================================================
+Port                Dir  Width            Use
+==================  ===  ===============  ==================================================
+``prm_refs``        in   2                Number of references
+``prm_low_width``   in   WIDTH_W          WL
+``prm_low_height``  in   HEIGHT_W         HL
+``prm_tag``         in   16               Job tag for the summary
+``ia_*``            out  \-               Halves to the intra estimate, in walk order
+``ir_*``            in   \-               Intra results
+``mw_valid``        out  1                A map beat of two entries
+``mw_ready``        in   1                The writer takes it
+``mw_col``          out  CTU_IDX_W        CTU column of the row
+``mw_row``          out  CTU_IDX_W        CTU row of the row
+``mw_brow``         out  3                Block row inside the CTU
+``mw_beats``        out  3                Beats of this map row, 1 to 4
+``mw_data``         out  AXI_DATA_W       Entries 2b and 2b + 1 of the row in beat b
+``mw_strb``         out  AXI_STRB_W       Strobes, the upper half clear for a lone entry
+``mw_last``         out  1                Last beat of the row
+``sum_valid``       out  1                The summary is complete, held until job_clear
+``sum_data``        out  LA_SUM_BITS      The summary, also taken by the register unit
+==================  ===  ===============  ==================================================
+
+Map rows leave in walk order of CTUs and block-row order inside each, once
+every entry of the CTU is complete. A half is free again when the CTU's last
+map beat has been taken.
+
+Writer
+------
+
+``kme_la_write`` has the ports listed below besides the common ones and the
+AXI4 write channels ``m_axi_aw*``, ``m_axi_w*`` and ``m_axi_b*``.
+
+==================  ===  ===============  ==================================================
+Port                Dir  Width            Use
+==================  ===  ===============  ==================================================
+``prm_ten_bit``     in   1                Bit depth
+``prm_low_width``   in   WIDTH_W          WL
+``prm_low_height``  in   HEIGHT_W         HL
+``prm_out_base``    in   AXI_ADDR_W       ``OUT_BASE``
+``prm_out_pitch``   in   16               ``OUT_PITCH``
+``prm_map_base``    in   AXI_ADDR_W       ``MAP_BASE``
+``prm_map_pitch``   in   16               ``MAP_PITCH``
+``prm_sum_addr``    in   AXI_ADDR_W       ``SUM_ADDR``
+``prm_wr_limit``    in   AXI_LIMIT_W      Write limit
+``cb_*``            \-   \-               Consumer 2 of the current buffer, as the intra
+                                          estimate's
+``mw_*``            in   \-               Map beats from the results unit
+``sum_valid``       in   1                Summary ready
+``sum_data``        in   LA_SUM_BITS      Summary
+``rd_idle``         in   1                The fetch engine has no read in flight and
+                                          none left to issue
+``err_valid``       out  1                First non-OKAY write response, as ``kme_fetch``
+``err_addr``        out  AXI_ADDR_W       Address of the failing burst
+``err_src``         out  SRC_W            ``KME_LA_SRC_LOWRES``, ``_MAP`` or ``_SUMMARY``
+``err_resp``        out  2                The response
+``done``            out  1                The summary's OKAY response was accepted
+==================  ===  ===============  ==================================================
+
+``idle`` of the writer is high when no burst is waiting for its address, its
+data or its response.
 
 Memories
 ========

@@ -84,4 +84,64 @@
 `define KME_LJ_LOW_WIDTH_LSB    329
 `define KME_LJ_LOW_HEIGHT_LSB   342
 
+// -----------------------------------------------------------------------------
+// Cost-map entry, intra estimate and best choice
+// -----------------------------------------------------------------------------
+`define KME_LA_ENTRY_BITS       128
+`define KME_LA_ENTRY_COST_W     20
+`define KME_LA_ENTRY_COST_NONE  20'hF_FFFF
+`define KME_LA_INTRA_COST_W     16
+`define KME_LA_INTRA_MODE_W     2
+`define KME_LA_BEST_W           2
+`define KME_LA_BLOCK_IDX_W      6
+`define KME_LA_SUM_W            40
+
+`define KME_LE_REF0_COST        19:0
+`define KME_LE_REF0_CAP         20
+`define KME_LE_REF0_EDGE        21
+`define KME_LE_REF0_EARLY       22
+`define KME_LE_REF0_MV_X        31:24
+`define KME_LE_REF1_COST        51:32
+`define KME_LE_REF1_CAP         52
+`define KME_LE_REF1_EDGE        53
+`define KME_LE_REF1_EARLY       54
+`define KME_LE_REF0_MV_Y        63:56
+`define KME_LE_INTRA_COST       83:64
+`define KME_LE_INTRA_MODE       85:84
+`define KME_LE_REF1_MV_X        95:88
+`define KME_LE_BEST_COST        115:96
+`define KME_LE_BEST             117:116
+`define KME_LE_REF1_MV_Y        127:120
+
+`define KME_LA_INTRA_DC         2'd0
+`define KME_LA_INTRA_HOR        2'd1
+`define KME_LA_INTRA_VER        2'd2
+`define KME_LA_INTRA_PLANAR     2'd3
+
+`define KME_LA_BEST_REF0        2'd0
+`define KME_LA_BEST_REF1        2'd1
+`define KME_LA_BEST_INTRA       2'd2
+
+// -----------------------------------------------------------------------------
+// Summary fields
+// -----------------------------------------------------------------------------
+`define KME_LS_INTRA_SUM        39:0
+`define KME_LS_TAG              55:40
+`define KME_LS_STATUS           57:56
+`define KME_LS_REFS             59:58
+`define KME_LS_VALID            63
+`define KME_LS_REF0_SUM         103:64
+`define KME_LS_BLOCKS           127:104
+`define KME_LS_REF1_SUM         167:128
+`define KME_LS_INTRA_BLOCKS     191:168
+`define KME_LS_BEST_SUM         231:192
+
+// -----------------------------------------------------------------------------
+// Current buffer consumers
+// -----------------------------------------------------------------------------
+`define KME_LA_CONSUMERS        3
+`define KME_LA_CB_SEARCH        0
+`define KME_LA_CB_INTRA         1
+`define KME_LA_CB_WRITE         2
+
 `endif
