@@ -14,9 +14,10 @@ UNIT_LIST      := $(sort $(wildcard dv/tests/unit_*.list))
 TOP_LIST       := dv/tests/top.list
 FRAC_TOP_LIST  := dv/tests/frac_top.list
 SYS_TOP_LIST   := dv/tests/sys_top.list
+LA_TOP_LIST    := dv/tests/la_top.list
 
 .PHONY: all check lint test test-unit test-top test-frac test-long test-verilator coverage coverage-full \
-  coverage-frac inputs model-test elab formal synth synth-frac study pnr pnr-frac equiv equiv-frac netsim netsim-frac \
+  coverage-frac test-la inputs model-test elab formal synth synth-frac study pnr pnr-frac equiv equiv-frac netsim netsim-frac \
   mutants mutants-proofs \
   clean
 
@@ -51,7 +52,7 @@ lint:
 # -----------------------------------------------------------------------------
 test: inputs model-test
 	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(if $(ONLY),--only $(ONLY)) \
-	  $(UNIT_LIST) $(TOP_LIST) $(FRAC_TOP_LIST) $(SYS_TOP_LIST)
+	  $(UNIT_LIST) $(TOP_LIST) $(FRAC_TOP_LIST) $(SYS_TOP_LIST) $(LA_TOP_LIST)
 
 test-unit:
 	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(if $(ONLY),--only $(ONLY)) $(UNIT_LIST)
@@ -63,6 +64,11 @@ test-top: inputs
 test-frac: inputs model-test
 	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(if $(ONLY),--only $(ONLY)) \
 	  $(filter dv/tests/unit_frac_%,$(UNIT_LIST)) $(FRAC_TOP_LIST) $(SYS_TOP_LIST)
+
+# The lookahead engine's unit and top-level rows
+test-la: inputs model-test
+	python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(if $(ONLY),--only $(ONLY)) \
+	  $(filter dv/tests/unit_la_%,$(UNIT_LIST)) $(LA_TOP_LIST)
 
 # Jobs too long for continuous integration, such as the largest picture
 test-long: inputs

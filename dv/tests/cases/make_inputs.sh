@@ -46,6 +46,10 @@ for name in testsrc2 mandelbrot noise; do
     make_clip "$name" 3840x256 3 gray10le 10
 done
 
+# Lookahead throughput pictures, 3840x512 with a lowres picture of 1920x256
+make_clip testsrc2 3840x512 3 gray     8
+make_clip testsrc2 3840x512 3 gray10le 10
+
 # Quality sequences: a crop window moving 4 and 3 samples a frame over two
 # sources, and a zoom. The crop of the 4:2:0 testsrc2 source rounds its row
 # offset down to even, so that pan moves (4, 2) and (4, 4) in turn.
