@@ -544,9 +544,10 @@ Lookahead Engine
 The plan of the lookahead engine was reviewed against the requirements and the
 integer engine's plan by a reviewer who had no part in it. The five findings
 are listed below with the fix now in the interface or design document and the
-test that must cover each. The block is not built, so every covering test is
-planned in its test plan, and only the model self-test has run. The last row
-comes from writing the interface document.
+test that covers each. The top-level rows named below are in the top-level
+test list, and they have not run on the design, whose top level is not built
+yet. The unit benches marked planned are not written. The last row comes from
+writing the interface document.
 
 .. list-table:: Review findings of the lookahead engine
    :header-rows: 1
@@ -567,29 +568,30 @@ comes from writing the interface document.
        search unit takes each CTU, claims its half, dispatches nothing and
        releases its slot claim at once. The current buffer frees a slot only
        after every named consumer, and arbitrates its read port with a bound.
-     - Planned: a job with no reference and one with two references, each of
-       at least six CTUs, under write backpressure, entry by entry
-       (unit_la_results, the chain rows).
+     - la_review_results_halves (a job with no reference, one with one and
+       one with two, nine lowres CTUs each, under write backpressure, byte by
+       byte). Planned: unit_la_results.
    * - W beats sent ahead of their AW are left behind when a drain stops the
        AW, and the next job's bursts take them.
      - Medium
      - A burst's first W beat is sent only after its AW handshake.
-     - Planned: a write limit of 1 with W backpressure and a read error, a
-       write error and an abort each while an AW waits, then a new job byte
-       exact (unit_la_write, slverr_write).
+     - la_review_drain_abort, la_review_drain_read_error and
+       la_review_drain_write_error (write limit 1 with W backpressure, then a
+       new job byte by byte). Planned: unit_la_write.
    * - A summary at an address that is not a multiple of 32 loses bytes to the
        strobes or crosses a 4 KB page, and a 10-bit current row of 256 bytes
        read as one burst crosses a page.
      - Medium
      - Submit rejects a summary address that is not a multiple of 32.
        Current rows are read in 128-byte-aligned bursts of at most 128 bytes.
-     - Planned: unit_la_regs (each misaligned summary address), 10-bit jobs
-       whose rows meet a 4 KB boundary under the memory model's check.
+     - unit_la_regs and la_submit (each misaligned summary address), and
+       la_review_rows_4k_10 (10-bit rows that start 128 bytes short of a
+       4 KB page, under the memory model's check).
    * - The search budget used the integer engine's measured 8x8 figure alone.
      - Low
      - The budget gives the measured and the planned figure, 3,500 to 6,300
        cycles per lowres CTU against 10,880.
-     - Planned: the perf rows at 8 and 10 bits.
+     - la_perf_8 and la_perf_10.
    * - An availability rule that kept every neighbor in the block's CTU row
        left the line buffer unused and predicted 512 for every top block row.
      - Low
@@ -597,11 +599,13 @@ comes from writing the interface document.
        above-right sample of its right block column below the top row are
        unavailable, and the top block row reads the line buffer.
      - The model self-test of make model-test (twelve intra cases, each
-       exception shown to change a SAD). Planned: unit_la_intra.
+       exception shown to change a SAD), and la_review_intra_edges (every
+       block of 264x200 pictures against the model and a direct
+       computation). Planned: unit_la_intra.
    * - A write error on the summary would arrive after job control had ended
        the job as done, which its error path does not take.
      - Medium
      - The summary's OKAY response is the job's completion, so a summary
        error takes job control's error path, and an abort before that
        response ends the job as aborted.
-     - Planned: slverr_write (the summary) and abort_summary.
+     - la_slverr_write_summary and la_abort_summary.

@@ -96,56 +96,202 @@ unit_la_write         Random AW, W and B readiness, the write limit of 1 to 32,
 Top-Level Tests
 ===============
 
-The top-level bench runs chains of jobs in which each job's lowres output is a
-later job's reference, on the integer engine's memory model with random read
-and write latency and SLVERR on either. It compares every written byte with
-the model. The memory model flags a write outside the job's write sets, a byte
-written twice, a burst that crosses a 4 KB boundary, a W beat before its AW,
-and a read outside the pictures. Each entry is also checked by independent
-computations: the SAD at its vector from the lowres pictures, the intra cost
-as the minimum of four directly computed predictions, and one entry per
-block. The planned scenarios are listed below.
+Testbench
+---------
 
-====================  =========================================================
-Scenario              Checks
-====================  =========================================================
-chain                 Chains of four jobs with 0, 1 and 2 references at 8 and 10
-                      bits, 352x288, 1280x720 and 1928x1080
-wide                  W 1928, whose WL is rounded up from 964
-odd                   An odd height, so the last lowres row is replicated
-tiny                  The minimum 128x128 picture
-flat                  A flat picture where every cost ties
-white                 Every sample at 1023
-slverr_write          A write error on a lowres row, a map row and the summary
-slverr_read           A read error in mid-stripe of a reference and of the
-                      current picture
-abort_summary         An abort with the summary outstanding, and one in the
-                      cycle of its response
-reset                 Reset in mid-traffic, with an access in the first cycle
-                      after it
-perf                  Cycles per lowres CTU and read traffic at 3840x512 against
-                      the targets, at 8 and 10 bits
-====================  =========================================================
+The top-level testbench (``dv/la_tb``, top ``tb_la_top``) drives the register
+port through the integer engine's AXI4-Lite driver, with every offset, field
+and code taken by name from the register header ``sw/kme_la_regs.h``. A
+memory model serves the AXI4 manager port. Each job's expectation comes from
+the model over DPI when the job is submitted, and the job's pictures, the
+earlier contents of its write sets (random bytes) and, for a reference that
+no earlier job of the row wrote, the model's lowres picture are placed in
+memory then. Picture rows carry random bytes past their last sample, and the
+unused bits of 10-bit containers are random in every picture that the bench
+writes. Lowres pictures share one pitch in each row, because ``REF_PITCH``
+serves both references.
+
+The memory model behaves as listed below.
+
+==================  ==========================================================
+Channel             Behavior
+==================  ==========================================================
+AR, R               Latency drawn per burst (``+lat_min``, ``+lat_max``), beats
+                    of all due bursts interleaved at random across IDs, random
+                    ``arready`` and ``rvalid``
+AW, W, B            Random ``awready`` and ``wready``, each response after a
+                    random delay and shown with random ``bvalid``, in order
+SLVERR              On the nth read burst of one source (current picture,
+                    reference 0 or 1) at a chosen beat, optionally only a burst
+                    accepted while an AW waits, or on the nth write burst of one
+                    set (lowres, map, summary)
+==================  ==========================================================
+
+The memory model fails a row at the first breach of the rules below.
+
+==================  ==========================================================
+Rule                Check
+==================  ==========================================================
+Reads               Inside the current picture or a reference of a job not yet
+                    ended, up to the 32-byte word of each row's last sample,
+                    INCR of 32-byte beats, fixed cache, prot, lock and qos, no
+                    ID reused in flight, no more in flight than the read limit,
+                    current rows in 128-byte aligned bursts of at most 128 bytes
+Writes              Inside the write sets, ``awid`` 0, each burst at the start
+                    and of the length that the burst rules give, ``wstrb``
+                    exactly the set's bytes, ``wlast`` on the last beat, no
+                    byte written twice, no more open than the write limit
+4 KB                No read or write burst crosses a 4 KB boundary
+W before AW         A W beat offered while no sent address awaits data
+Summary             Its address sent with no read in flight and no earlier
+                    write open, and the job done at its OKAY response with
+                    nothing open
+Order               No job moves memory before the job ahead of it has ended
+Handshakes          Payload stable while valid and not ready, R and B taken
+                    within 2,000 cycles, no unknown valid or ready
+Reset               Every valid and ready output low from the second reset
+                    cycle, and ``irq`` low
+==================  ==========================================================
+
+When a job is done, the scoreboard compares every byte of its lowres, map and
+summary sets with the model, checks that exactly the bytes of the sets were
+written, and then checks the written memory against computations of its own,
+listed below. A job that ends in error or abort is checked against the
+memory rules of the interface: each lowres and map byte holds its earlier or
+its final value except the bytes of the failing write, and the summary bytes
+are unchanged unless the summary's address was sent. After a summary write
+error the lowres and map sets must be complete.
+
+==================  ==========================================================
+Check               Computation
+==================  ==========================================================
+Reduction           Each lowres sample against the rounded mean of its four
+                    clamped input samples
+Search              Each entry's cost against the SAD at its vector, with
+                    clamped reference samples, plus the vector cost of the
+                    median of the left, above and above-right entries' vectors,
+                    and each vector inside RX and RY. A reference that the job
+                    lacks reads 0xFFFFF with a zero vector and flags
+Intra               The four SADs of each block from the neighbor and
+                    substitution rules, the least as the cost and the lowest
+                    code on a tie as the mode
+Best choice         Best code and cost from the entry's own costs
+Summary             Each sum, the block count and the intra block count as
+                    sums over the written entries, with tag, refs and VALID
+Registers           ``LAST_JOB``, ``IRQ_STATUS``, ``STATUS`` and the eight
+                    ``RESULT`` words after the last job of each chain, and
+                    ``ERR_ADDR`` and ``ERR_INFO`` after each error
+==================  ==========================================================
+
+Rows with ``+light_checks`` run the search and intra checks only on the
+blocks of the CTU edges and the picture edges, to keep their time short. The
+byte compare with the model stays complete.
+
+Rows
+----
+
+The rows of ``dv/tests/la_top.list`` are listed below. ``make test`` and
+``make test-la`` run them. A chain of n jobs gives job i min(i, 2)
+references, the lowres outputs of jobs i - 1 and i - 2, and its third job
+runs with SPATIAL clear. Chains of clip frames pan by two columns and one row
+a frame.
+
+=============================  ==================================================
+Row                            Scenario
+=============================  ==================================================
+la_chain_cif_8                 Four jobs, 352x288 testsrc2, 8 bits
+la_chain_cif_10                Four jobs, 352x288 mandelbrot, 10 bits
+la_chain_hd_8                  Three jobs, 1280x720 testsrc2
+la_chain_noise_random          Four jobs of noise with random RX, RY, CAP, early
+                               threshold, SPATIAL and read and write limits
+la_chain_smooth_random_10      The same with smooth moving noise at 10 bits
+la_chain_slow_memory           Read latency 200 to 900 cycles, ``rvalid`` 40 %
+                               and ``arready`` 30 %
+la_wide_10                     W 1928, whose WL 968 is rounded up from 964
+la_odd                         352x261, an odd height with a partial block row
+la_tiny                        The minimum 128x128 picture
+la_flat                        A flat picture where every cost ties
+la_white                       Every sample at 1023
+la_slverr_write_lowres         A write error on a lowres row, then a job that
+                               reads the first job's output
+la_slverr_write_map            The same on a map row
+la_slverr_write_summary        The same on the summary
+la_slverr_read_cur             A read error on the 150th current picture burst
+la_slverr_read_ref0            A read error in mid-stripe of reference 0
+la_slverr_read_ref1            The same of reference 1, at 10 bits
+la_abort_summary               An abort with the summary's response held, then
+                               a job, an abort once it is done and another job
+la_reset                       Reset in mid-traffic with a job queued, a read
+                               and a write of the register port in the first
+                               cycle after it, reset values, then two jobs
+la_queue                       Three jobs submitted back to back, a fourth that
+                               overflows, and every parameter register written
+                               while they run and wait
+la_submit                      Each of the 31 misaligned summary addresses, REFS
+                               3 and a width that is not a multiple of 8 refused,
+                               then a job
+la_review_*                    The review findings (section Review Findings)
+la_perf_8, la_perf_10          The throughput rows (section Throughput)
+=============================  ==================================================
+
+Throughput
+----------
+
+The throughput rows run one 3840x512 job (lowres 1920x256, four lowres CTU
+rows of 30 CTUs) with two references, RX 64, RY 32 and CAP 16, on frame 2 of
+the testsrc2 clip, with the model's lowres pictures of frames 1 and 0 as
+references. The memory has the integer engine's throughput conditions: read
+latency uniform from 100 to 300 cycles, ``arready`` 80 % and ``rvalid``
+85 %, and on the write side ``awready`` and ``wready`` 80 %, ``bvalid`` 85 %
+and response delays up to 60 cycles. The figures are printed as ``FIGURE``
+lines and checked against the targets below.
+
+=====================  ===================================================  ========
+Figure                 Measure                                              Target
+=====================  ===================================================  ========
+Cycles per lowres CTU  Cycles from the last write of lowres CTU row 0 to    10,880
+                       the last write of row 2, over the 60 CTUs of rows
+                       1 and 2
+Read traffic           Read bytes of the job over the ideal: the current    1.15
+                       picture once and, per lowres CTU row, each
+                       reference row from 64r - RY to 64r + 63 + RY inside
+                       the picture, rows in whole 32-byte beats
+Write traffic          Strobed bytes written against the write sets, each   equal
+                       byte once
+=====================  ===================================================  ========
 
 Review Findings
 ===============
 
-One test is planned for each finding of the lookahead engine's design review,
-as listed below.
+One test covers each finding of the lookahead engine's design review, as
+listed below.
 
 =======================================  ============================================
 Finding                                  Test
 =======================================  ============================================
-Intra results and jobs with no           A job with no reference and one with two
-reference outside the results halves     references, each of at least six CTUs, under
-                                         write backpressure, entry by entry
-W beats ahead of their AW left behind    Write limit 1 with W backpressure, and a
-by a drain                               read error, a write error and an abort each
-                                         while an AW waits, then a new job byte exact
-Misaligned summary and 10-bit current    Each misaligned summary address at submit,
-rows across 4 KB                         and 10-bit jobs whose rows meet a 4 KB
-                                         boundary under the memory model's check
-Search budget                            The perf rows at 8 and 10 bits
-Intra line buffer left unused            The intra cases at each CTU and picture edge
+Intra results and jobs with no           la_review_results_halves: a job with no
+reference outside the results halves     reference, one with one and one with two,
+                                         each of nine lowres CTUs, under write
+                                         backpressure (``awready`` 15 %, ``wready``
+                                         20 %, ``bvalid`` 30 %), byte by byte
+W beats ahead of their AW left behind    la_review_drain_abort, la_review_drain_read_error
+by a drain                               and la_review_drain_write_error: write limit
+                                         1 with ``wready`` 25 % and ``awready``
+                                         30 %, an abort and a read error each while
+                                         an AW waits (held for 400 cycles), and a
+                                         write error, then a new job byte by byte
+Misaligned summary and 10-bit current    la_submit (each misaligned summary address)
+rows across 4 KB                         and la_review_rows_4k_10: 1928-wide 10-bit
+                                         jobs whose current rows start 128 bytes
+                                         short of a 4 KB page, with a pitch of 3,968
+                                         bytes, under the memory model's check
+Search budget                            la_perf_8 and la_perf_10
+Intra line buffer left unused            la_review_intra_edges: 264x200 pictures
+                                         (lowres 136x100, partial CTUs and a partial
+                                         block row), every block's intra cost
                                          against the model and a direct computation
 =======================================  ============================================
+
+With a write limit of 1 an AW cannot wait while an earlier write awaits its
+response, so the write error of la_review_drain_write_error falls on a burst
+whose response is awaited, not while an AW waits.

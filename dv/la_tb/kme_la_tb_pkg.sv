@@ -691,9 +691,18 @@ package kme_la_tb_pkg;
     endfunction
 
     function void check_done(kme_la_job job);
-      longint unsigned address;
+      compare_sets(job);
+      for (int k = 0; k < LA_BEAT; k++)
+        compare_byte(job, KIND_SUMMARY, job.sum_addr + k, $sformatf("summary byte %0d", k));
+      if (job.written_bytes != job.set_bytes())
+        fail($sformatf("%s: %0d bytes written, the write sets hold %0d", job.name,
+                       job.written_bytes, job.set_bytes()));
+      check_independent(job);
+    endfunction
 
-      // Every byte of the three sets, written once
+    // Every byte of the lowres and map sets
+    function void compare_sets(kme_la_job job);
+      longint unsigned address;
       for (int y = 0; y < job.low_height(); y++)
       for (int k = 0; k < job.low_width() * job.bytes(); k++) begin
         address = job.out_base + longint'(y) * job.out_pitch + k;
@@ -706,12 +715,6 @@ package kme_la_tb_pkg;
         compare_byte(job, KIND_MAP, address, $sformatf("entry column %0d row %0d byte %0d", k / 16, r,
                                                       k % 16));
       end
-      for (int k = 0; k < LA_BEAT; k++)
-        compare_byte(job, KIND_SUMMARY, job.sum_addr + k, $sformatf("summary byte %0d", k));
-      if (job.written_bytes != job.set_bytes())
-        fail($sformatf("%s: %0d bytes written, the write sets hold %0d", job.name,
-                       job.written_bytes, job.set_bytes()));
-      check_independent(job);
     endfunction
 
     // Error or abort: each byte of the lowres and map sets holds its

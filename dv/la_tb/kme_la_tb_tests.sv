@@ -395,6 +395,7 @@ package kme_la_tb_tests_pkg;
       axil_expect(reg_addr("ERR_INFO"), victim.tag << header("KME_LA_EI_TAG_SHIFT") |
                   2 << header("KME_LA_EI_RESP_SHIFT") | source, "ERR_INFO");
       sb.end_head(ST_ERROR, cycle());
+      if (source == KIND_SUMMARY) sb.compare_sets(victim);
       memory.wr_err_kind = -1;
       clear_irq();
       reg_write("IRQ_ENABLE", 0);
