@@ -221,6 +221,8 @@ la_slverr_read_ref0            A read error in mid-stripe of reference 0
 la_slverr_read_ref1            The same of reference 1, at 10 bits
 la_abort_summary               An abort with the summary's response held, then
                                a job, an abort once it is done and another job
+la_abort_flush                 An abort with one job queued, which is flushed,
+                               and a submit during the drain that runs after it
 la_reset                       Reset in mid-traffic with a job queued, a read
                                and a write of the register port in the first
                                cycle after it, reset values, then two jobs

@@ -126,10 +126,9 @@ interface kme_la_tb_mem (
 
   function automatic void mark_started(kme_la_job job);
     if (job == null || job.started) return;
+    sb.settle(job, cycle);
     job.started     = 1;
     job.start_cycle = cycle;
-    if (job != store.jobs[0])
-      fail($sformatf("%s moved memory before %s ended", job.name, store.jobs[0].name));
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -178,6 +178,7 @@ package kme_la_tb_pkg;
 
     // End and figures
     bit              end_at_summary = 1;
+    int              declared = -1;
     int              status = -1;
     bit              summary_sent = 0;
     bit              started = 0;
@@ -649,6 +650,23 @@ package kme_la_tb_pkg;
       else if (status != ST_FLUSHED) check_partial(job);
       else check_untouched(job);
       ended.push_back(job);
+    endfunction
+
+    // A job that moves memory ends the jobs ahead of it, whose ends the test
+    // has declared, and nothing of theirs may still be open
+    function void settle(kme_la_job job, longint cycle);
+      while (head() != null && head() != job) begin
+        if (head().declared < 0)
+          fail($sformatf("%s moved memory before %s ended", job.name, head().name));
+        if (memory.in_flight != 0 || memory.writes_open != 0)
+          fail($sformatf("%s moved memory with %0d reads and %0d writes of earlier jobs open",
+                         job.name, memory.in_flight, memory.writes_open));
+        end_head(head().declared, cycle);
+      end
+    endfunction
+
+    function void settle_declared(longint cycle);
+      while (head() != null && head().declared >= 0) end_head(head().declared, cycle);
     endfunction
 
     // Reset abandons every accepted job

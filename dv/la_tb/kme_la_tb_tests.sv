@@ -523,6 +523,45 @@ package kme_la_tb_tests_pkg;
       run_chain('{after}, "job after the stop");
     endtask
 
+    // An abort of a running job with one queued, and a submit during its
+    // drain, which leaves the queue with room, that must start once the
+    // queued job is flushed
+    task test_abort_flush();
+      kme_la_job chain[$];
+      kme_la_job victim, queued, late;
+      logic [31:0] value;
+      make_chain(chain, 2, "abort_flush");
+      run_chain(chain[0:0], "first job");
+      victim = chain[1];
+      queued = new_job("abort_flush_queued", chain[0].cur, 0);
+      late   = new_job("abort_flush_late", chain[1].cur, 1, chain[0]);
+      victim.declared = ST_ABORTED;
+      queued.declared = ST_FLUSHED;
+      reg_write("IRQ_ENABLE", irq_all);
+      submit(victim);
+      submit(queued);
+      while (victim.write_beats < 20) tick();
+      reg_write("CTRL", header("KME_LA_CTRL_ABORT_MASK"));
+      program_job(late);
+      sb.add(late, cycle());
+      submit_raw();
+      reg_read("IRQ_STATUS", value);
+      if (value & (header("KME_LA_IRQ_CFG_ERR_MASK") | header("KME_LA_IRQ_OVERFLOW_MASK")))
+        fail($sformatf("submit during the drain refused, IRQ_STATUS %h", value));
+      wait_irq("ABORTED");
+      reg_read("LAST_JOB", value);
+      if (late.status < 0 &&
+          value != (header("KME_LA_LJ_VALID_MASK") | ST_FLUSHED << header("KME_LA_LJ_STATUS_SHIFT") |
+                    queued.tag))
+        fail($sformatf("LAST_JOB %h after the drain, expected the queued job flushed", value));
+      sb.settle_declared(cycle());
+      wait_idle();
+      expect_last(late, ST_DONE, "job submitted during the drain");
+      expect_result(late, "job submitted during the drain");
+      clear_irq();
+      reg_write("IRQ_ENABLE", 0);
+    endtask
+
     // Reset in mid-traffic, accesses in the first cycle after it, then jobs
     task test_reset();
       kme_la_job chain[$];
@@ -642,6 +681,7 @@ package kme_la_tb_tests_pkg;
         "abort_summary": test_abort_summary();
         "stop_wait":     test_stop_wait();
         "reset":         test_reset();
+        "abort_flush":   test_abort_flush();
         "queue":         test_queue();
         "submit":        test_submit();
         default:         fail($sformatf("unknown test %s", test_name));
