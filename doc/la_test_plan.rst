@@ -183,10 +183,6 @@ Registers           ``LAST_JOB``, ``IRQ_STATUS``, ``STATUS`` and the eight
                     ``ERR_ADDR`` and ``ERR_INFO`` after each error
 ==================  ==========================================================
 
-Rows with ``+light_checks`` run the search and intra checks only on the
-blocks of the CTU edges and the picture edges, to keep their time short. The
-byte compare with the model stays complete.
-
 Rows
 ----
 

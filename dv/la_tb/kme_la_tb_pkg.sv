@@ -602,12 +602,10 @@ package kme_la_tb_pkg;
     kme_la_memory memory;
     kme_la_job    ended[$];
     int           checked_entries = 0;
-    bit           full_checks = 1;
     int           ends_seen = 0;
 
     function new(kme_la_memory memory_in);
       memory = memory_in;
-      if ($test$plusargs("light_checks")) full_checks = 0;
     endfunction
 
     // Expectation, pictures in memory and the write sets' earlier contents
@@ -827,7 +825,7 @@ package kme_la_tb_pkg;
           fail($sformatf("%s: unlisted entry bits set in %h", where, e));
 
         // Intra cost as the least of four predictions made here
-        if (full_checks || by % LA_CTU == 0 || bx % LA_CTU == 0 || by + 8 >= lh || bx + 8 >= lw) begin
+        begin
           int least = 0;
           intra_sads(low, lw, lh, job.ten_bit, bx, by, sad);
           for (int m = 1; m < 4; m++) if (sad[m] < sad[least]) least = m;
@@ -850,7 +848,7 @@ package kme_la_tb_pkg;
           if (mvx < -job.rx || mvx > job.rx || mvy < -job.ry || mvy > job.ry)
             fail($sformatf("%s: vector (%0d, %0d) of reference %0d outside RX %0d RY %0d", where,
                            mvx, mvy, ref_index, job.rx, job.ry));
-          if (full_checks || c % 8 == 0 || r % 8 == 0) begin
+          begin
             int pmvx, pmvy, sad_ref;
             predicted(job, entry, ref_index, c, r, pmvx, pmvy);
             sad_ref = 0;

@@ -688,6 +688,8 @@ package kme_la_tb_tests_pkg;
       endcase
       note($sformatf("%0d jobs ended, %0d entries checked, %0d read bursts, %0d write bursts",
                      sb.ends_seen, sb.checked_entries, memory.read_bursts, memory.write_bursts));
+      note($sformatf("at most %0d reads in flight and %0d writes open", memory.max_in_flight,
+                     memory.max_writes_open));
     endtask
   endclass
 
