@@ -450,7 +450,8 @@ package kme_la_tb_pkg;
       endcase
     endfunction
 
-    // Every byte of a job's write sets, in a call per beat
+    // Random earlier contents of a job's write sets, kept for the checks
+    // after an error or an abort
     function void snapshot(kme_la_job job);
       job.earlier.delete();
       job.written.delete();
