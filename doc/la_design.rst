@@ -6,10 +6,10 @@ Kiang-ME Lookahead Engine: Design
 
 This document describes the units inside ``kme_la_top`` and the contracts
 between them. What is seen at the block's ports is specified in the Kiang-ME
-Lookahead Engine: Interface document. Only the register unit is built yet,
-and this document is release 0.2 of its design. Widths and fields are named in
-``rtl/include/kme_la_defs.vh``, which includes the integer engine's
-``kme_defs.vh``.
+Lookahead Engine: Interface document. Only the register unit and the results
+unit are built yet, and this document is release 0.2 of its design. Widths and
+fields are named in ``rtl/include/kme_la_defs.vh``, which includes the integer
+engine's ``kme_defs.vh``.
 
 Units
 =====
@@ -193,14 +193,73 @@ block's index, and releases the slot after the CTU's last block.
 Results
 -------
 
-``kme_la_results`` holds two CTUs of entries, one per half. Halves are
-allocated to CTUs in walk order, and both the search unit's dispatch and the
-intra estimate of a CTU wait for its half. The unit takes search results and
-intra results in any order, completes each entry, and forms the best choice
-with the tie order of the interface document. Once every entry of a CTU is
-complete it hands the CTU's map rows to the writer in block-row order, adds
-the entries into the 40-bit sums, and frees the half when the writer has taken
-the last row and the predictor unit no longer needs the CTU's vectors.
+``kme_la_results`` holds two CTUs of entries, one per half. It runs its own
+walk over WL by HL and allocates the halves in turn from half 0 at
+``job_clear``, one to each CTU in walk order, as soon as a half is free. The
+search unit takes each allocated half at its ``ctu`` handshake and the intra
+estimate at its ``ia`` handshake, both in walk order, so the k-th handshake on
+each port is CTU k and neither unit can deliver a result that has no place. At
+allocation the half is set to await one intra result and REFS search results
+for each block of the CTU.
+
+Results arrive in any order. A search result is registered and written in the
+next cycle into its reference's RAM at entry {``done_half``, (y & 63) >> 3,
+(x & 63) >> 3}, from ``done_block_x`` and ``done_block_y``. Its cost is cut to
+the 20 bits of the entry field, because it is at most 196,542, and its
+vertical vector is sign-extended to 8 bits. An intra result is written at
+{``ir_half``, ``ir_index``}. A CTU is complete when both units have taken its
+half and every awaited result has been written.
+
+The entry store is listed below. Every RAM has a single port, so each field
+group has a RAM of its own and a search write never meets an intra write.
+
+==================  ==============  ======================================
+Store               Size            Implementation
+==================  ==============  ======================================
+Reference 0 fields  128 x 39 bits   ``kme_ram_sp`` on one fakeram7_128x64
+Reference 1 fields  128 x 39 bits   ``kme_ram_sp`` on one fakeram7_128x64
+Intra fields        128 x 18 bits   ``kme_ram_sp`` flop array (2,304 bits)
+==================  ==============  ======================================
+
+A search write owns its RAM in its cycle, because ``done_valid`` has no
+backpressure, and a map read waits in any cycle with a search write. A map
+read wins over an intra write, which then waits in its input register with
+``ir_ready`` low.
+
+Complete CTUs are read in walk order, one entry a cycle in block-row order
+over the CTU's columns and rows. In the cycle after the read the entry is
+formed. A reference that the job lacks gets cost 0xFFFFF with zero flags and
+vector, and the best choice is the lowest cost in the order reference 0,
+reference 1, intra. In the next cycle the entry enters its map beat and the
+sums. Two entries make a beat, and a row with an odd number of entries ends
+with a lone entry in the lower half. Beats wait in a FIFO of two, and the
+first read of each beat reserves its place there. A stalled writer therefore
+holds the reads, the reads hold the halves and the halves hold the
+allocations, and no entry is dropped. A half is freed when the CTU's last
+beat is taken.
+
+The sums are 40 bits for the intra, reference 0, reference 1 and best costs,
+and 24 bits for the count of blocks and the count of intra-best blocks. The
+reference sums take only the references that the job has. The blocks are
+counted as their entries leave, which gives (WL / 8) x ceil(HL / 8) for a
+whole job. ``sum_valid`` rises in the cycle after the last CTU's last beat is
+taken, and it and ``sum_data`` hold until ``job_clear``. The tag and REFS are
+captured at ``job_clear``, so the summary keeps them after job control has
+loaded the next job's word.
+
+On ``job_stop`` the unit allocates no half and reads no entry. It still takes
+every result, and it takes a CTU offer that the search still holds without
+giving it a half, because the search drains only once its offers are
+accepted. A half offered to the intra estimate before the stop stays offered.
+``idle`` is then high once no result waits in an input register and no read
+is in flight. The halves, a partial beat and the beat FIFO are dropped at
+``job_clear``. Outside a stop, ``idle`` is high when no half is held and the
+walk is over.
+
+The results unit takes no part in the predictor unit's retire. The search unit
+retires its predictor halves itself on ``prt_*``, as in the integer engine,
+and that protocol is unchanged. A results half is freed by the writer's side
+alone.
 
 Writer
 ------
@@ -312,7 +371,8 @@ outputs on ports named as those of ``kme_results`` (``ctu_valid``,
 ``ctu_ready``, ``ctu_nrec``, ``done_*``), with the same rules: a CTU is
 allocated a half at the ``ctu`` handshake, and a finished search is taken in
 the cycle of ``done_valid`` without backpressure. ``ctu_ready`` is high only
-when a half is free. The search unit hands every CTU over, one with no
+when a half has been allocated to the next CTU, or while ``job_stop`` is high,
+when an offer is taken without a half so that the search can drain. The search unit hands every CTU over, one with no
 search included, so the k-th allocation is CTU k. The other ports are listed
 below.
 
@@ -388,7 +448,8 @@ Memory                Size                                  Macros
 Reference windows     2 x 256 columns x 128 rows            2 x 32 fakeram7_64x256
 Current CTU slots     4 x 64 x 64 samples                   16 fakeram7_64x256
 Intra line buffer     2,056 samples x 10 bits               to be chosen in the build
-Results store         2 halves x 64 entries                 to be chosen in the build
+Results store         2 halves x 64 entries                 2 fakeram7_128x64 and a flop
+                                                            array of 2,304 bits
 ====================  ====================================  ===============================
 
 Budget

@@ -13,8 +13,9 @@ document alone. The model takes the full-resolution picture, the lowres
 references and the job parameters, and returns the lowres picture, every
 cost-map entry and the summary. Its search runs the integer engine's model
 (``dv/model``) on the lowres pictures, so the search is bit-exact with the
-integer engine's rules by construction. Only the model and its self-test
-exist so far. The benches and rows below are planned, and none has run.
+integer engine's rules by construction. Only the model, its self-test
+and the unit benches of the register unit and the results unit exist so far.
+The other benches and rows below are planned and have not run.
 
 Model Self-Test
 ===============
@@ -85,9 +86,14 @@ unit_cur_buf_share    Three consumers with random request patterns, the grant
 unit_la_intra         Every block of random pictures against an independent
                       computation, each availability case at each CTU and
                       picture edge, results halves granted late
-unit_la_results       Search and intra results in any order, the best choice
-                      ties, sums against a direct sum, a half freed only after
-                      the writer and the predictor unit are done
+unit_la_results       Search and intra results in any order and timing, the
+                      search's back to back and never held, random writer
+                      readiness, 0, 1 and 2 references, WL not a multiple of
+                      64 and HL not a multiple of 8, ties between all three
+                      costs, every beat, entry and the summary against an
+                      independent computation, no CTU allocated while two are
+                      held, the summary held until job_clear, job_stop with
+                      an offer waiting and a reset in mid-job
 unit_la_write         Random AW, W and B readiness, the write limit of 1 to 32,
                       no W beat before its AW, the summary after every earlier
                       response, job_stop with an AW waiting
