@@ -148,6 +148,7 @@ elab:
 	$(ELAB_CMD) $(RTL_LIST)
 	$(ELAB_FRAC_CMD) $(FRAC_LIST)
 	$(ELAB_LA_CMD) $(LA_LIST)
+	$(ELAB_UNIT_CMD) kme_la_results -f $(LA_LIST)
 
 synth:
 	bash tools/synth.sh $(BUILD)/synth
