@@ -709,6 +709,7 @@ module tb_la_results;
       else quiet_cycles++;
       if (quiet_cycles > IDLE_LAT) begin
         if (!idle) fail("stopped unit not idle after its inputs fell quiet");
+        if (ctu_pending) fail("CTU offer not taken while stopped");
         if (search_pool.size() == 0 || quiet_cycles > IDLE_LAT + 20) phase = P_END;
       end
     end
