@@ -210,8 +210,8 @@ vertical vector is sign-extended to 8 bits. An intra result is written at
 {``ir_half``, ``ir_index``}. A CTU is complete when both units have taken its
 half and every awaited result has been written.
 
-The entry store is listed below. Every RAM has a single port, so each field
-group has a RAM of its own and a search write never meets an intra write.
+Each field group has a single-port RAM of its own, and a search write
+therefore never meets an intra write. The entry store is listed below.
 
 ==================  ==============  ======================================
 Store               Size            Implementation
