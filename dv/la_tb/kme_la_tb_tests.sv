@@ -573,11 +573,21 @@ package kme_la_tb_tests_pkg;
       while (chain[0].write_beats < 30 || memory.in_flight == 0) tick();
       note($sformatf("reset at cycle %0d with %0d reads in flight and %0d writes open", cycle(),
                      memory.in_flight, memory.writes_open));
-      tick();
-      ctl.rst_n <= 0;
-      tick(3);
-      sb.drop_all();
-      ctl.rst_n <= 1;
+
+      // Reset while a register read waits for its response
+      fork
+        begin
+          logic [31:0] status_value;
+          reg_read("STATUS", status_value, 0);
+        end
+        begin
+          tick();
+          ctl.rst_n <= 0;
+          tick(3);
+          sb.drop_all();
+          ctl.rst_n <= 1;
+        end
+      join
       fork
         reg_read("ID", id_value, 0);
         reg_write("IRQ_ENABLE", irq_all, 0);
