@@ -32,8 +32,9 @@ check: lint test test-verilator coverage coverage-frac elab formal mutants
 # FIELD = 0 removes the logic behind them. Its slang run passes only when each
 # warning is waived by name in rtl/lint/slang_frac_waivers.txt, and Verilator
 # waives the same ports in rtl/lint/waivers.vlt. The lookahead engine's list
-# holds only its register unit so far, which has no RAM, so it is linted
-# without the macro models that slang would report as unused.
+# holds its register unit and its writer so far, each linted as a top of its
+# own. Neither has a RAM, so they are linted without the macro models that
+# slang would report as unused.
 lint:
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_top \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(RTL_LIST)
@@ -44,7 +45,9 @@ lint:
 	  slang --top kme_frac_top -Weverything -f rtl/kme_macros.f -f $(FRAC_LIST)
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_regs \
 	  rtl/lint/waivers.vlt -f $(LA_LIST)
-	slang --top kme_la_regs -Weverything -f $(LA_LIST)
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_write \
+	  rtl/lint/waivers.vlt -f $(LA_LIST)
+	slang --top kme_la_regs --top kme_la_write -Weverything -f $(LA_LIST)
 
 # -----------------------------------------------------------------------------
 # Tests

@@ -49,6 +49,26 @@
 `define KME_LA_RESULT_WORDS     8
 
 // -----------------------------------------------------------------------------
+// Writer
+// -----------------------------------------------------------------------------
+`define KME_LA_WR_KIND_W        2
+`define KME_LA_WR_LOWRES        2'd0
+`define KME_LA_WR_MAP           2'd1
+`define KME_LA_WR_SUMMARY       2'd2
+// Bursts awaiting a response, the largest write limit of the submit check
+`define KME_LA_WR_RING          32
+`define KME_LA_WR_RING_W        5
+`define KME_LA_WR_LOW_DEPTH     8
+`define KME_LA_WR_MAP_DEPTH     4
+
+// Tag of a lowres tile read
+`define KME_LA_WT_ROW           3:0
+`define KME_LA_WT_HALF          4
+`define KME_LA_WT_ROW_END       5
+`define KME_LA_WT_SHORT         6
+`define KME_LA_WT_CTU_END       7
+
+// -----------------------------------------------------------------------------
 // Packed job entry, as captured at submit
 // -----------------------------------------------------------------------------
 // WIDTH and HEIGHT are the full-resolution picture, LOW_WIDTH and LOW_HEIGHT
