@@ -215,7 +215,84 @@ the job has completed and every earlier write has its response, and its OKAY
 response is the job's completion. On ``job_stop`` it issues no new AW, sends
 the W beats of every burst whose AW was sent, and reports idle once every
 response is in. It releases the slot after the CTU's last lowres row has been
-read.
+read. The unit is built and passes its unit rows (``unit_la_write``).
+
+The writer is built from the three modules listed below.
+
+=================  ===========================================================
+Module             Contents
+=================  ===========================================================
+kme_la_write       Burst choice, the AW register, the ring of bursts in
+                   flight, the W buffer, responses, error capture and done
+kme_la_write_low   Its own CTU walk, slot wait and release, tile reads, the
+                   lowres beat FIFO and the row addresses
+kme_la_write_map   The map beat FIFO of one row and the row's address
+=================  ===========================================================
+
+A lowres row of a CTU spans the four tiles of one tile row. The writer reads
+each tile that the row covers once for every row and keeps the 16 samples of
+that row, so a row of n samples takes ceil(n / 16) reads and a whole CTU 256.
+At 10 bits one read gives one beat of 16 containers with bits 15:10 clear,
+and at 8 bits two reads give one beat. Staging a tile row in a RAM (one
+fakeram7_64x256 holds 16 rows of 64 samples) would take 16 reads per CTU, but
+the port has room without it. The search reads one current tile per search,
+128 per CTU with two references, and the intra estimate 16, so the port
+grants about 400 reads in the 3,500 to 6,300 cycles that a CTU is expected to
+take. The round-robin grant holds a waiting search read to two grants of the
+others, so the writer's read streams cost the search at most two cycles a
+read, and the writer has no RAM.
+
+The reads of a row are issued only when the lowres beat FIFO (8 beats) has
+room for the whole row, and the row's burst can be chosen only once its last
+tile has landed. The map unit likewise takes a whole map row of up to four
+beats before its burst can be chosen, and takes the next row once the FIFO
+is empty. Every burst whose address is sent therefore holds all its beats
+inside the writer, so the W channel never waits on the current buffer or the
+results unit, and a stop always finishes the bursts that it has sent. Each
+tile read carries the tag fields ``KME_LA_WT_*``: the row inside the tile,
+the half of an 8-bit beat, and flags for the row's end, a short last tile of
+8 samples and the CTU's end. A short tile is strobed for 16 bytes at 10 bits
+and 8 bytes at 8 bits, so no column at or right of WL is written. Rows at or
+below HL are never read.
+
+The writer releases slot k mod 4 when the last tile of CTU k returns. A slot
+stays full until every consumer has released it, so after its own release the
+writer does not take the slot again until it has seen it empty. Without that
+guard a writer running ahead of the search would read CTU k a second time as
+CTU k + 4.
+
+A map row's address, ``MAP_BASE`` + (8 x row + brow) x ``MAP_PITCH`` + 128 x
+col, is formed from a 9 by 16 bit product and a sum in two stages after the
+row's last beat is taken. Under a stop the writer takes map beats and drops
+them, so the results unit can drain.
+
+One burst is presented at a time from the AW register, at most every other
+cycle, and lowres and map bursts alternate when both wait. From its AW
+handshake to its response each burst holds an entry of a 32-entry ring with
+its kind, length and address. The W channel reads the ring between its two
+ends, so no W beat leaves before its AW handshake, and beats leave through a
+two-entry buffer, so ``wready`` reaches no source. A burst is chosen only
+while the ring holds fewer entries than the write limit, which the submit
+check keeps at 1 to 32. ``bready`` is high out of reset. The summary is
+chosen once ``sum_valid`` and ``rd_idle`` are high, every lowres row and the
+job's last map row (the last CTU, block row ((HL - 1) >> 3) mod 8) have been
+sent, and the ring is empty. ``done`` rises in the cycle after its OKAY
+response and holds until ``job_clear``.
+
+The first non-OKAY response pulses ``err_valid`` with the burst's address,
+the source of its kind and the response, and stops the writer as
+``job_stop`` does. A stopped writer chooses no new burst and issues no new
+tile read. An AW already presented stays until it is accepted, as AXI
+requires, and its W beats follow. The write rates measured in the unit
+bench, with every channel ready, a response latency of 100 cycles and a
+write limit of 32, are listed below.
+
+=========  ====================  ===============  ==================================
+Samples    Beats per cycle       Cycles per CTU   Make target (test)
+=========  ====================  ===============  ==================================
+8 bits     0.593                 269              make test (la_write_rate_8)
+10 bits    0.594                 485              make test (la_write_rate_10)
+=========  ====================  ===============  ==================================
 
 Unit Ports
 ==========
@@ -375,7 +452,7 @@ Port                Dir  Width            Use
 ==================  ===  ===============  ==================================================
 
 ``idle`` of the writer is high when no burst is waiting for its address, its
-data or its response.
+data or its response and no tile read is in flight.
 
 Memories
 ========

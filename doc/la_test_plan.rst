@@ -13,8 +13,8 @@ document alone. The model takes the full-resolution picture, the lowres
 references and the job parameters, and returns the lowres picture, every
 cost-map entry and the summary. Its search runs the integer engine's model
 (``dv/model``) on the lowres pictures, so the search is bit-exact with the
-integer engine's rules by construction. Only the model and its self-test
-exist so far. The benches and rows below are planned, and none has run.
+integer engine's rules by construction. The model, its self-test and the
+writer's unit bench have run. The other benches and rows below are planned.
 
 Model Self-Test
 ===============
@@ -88,10 +88,60 @@ unit_la_intra         Every block of random pictures against an independent
 unit_la_results       Search and intra results in any order, the best choice
                       ties, sums against a direct sum, a half freed only after
                       the writer and the predictor unit are done
-unit_la_write         Random AW, W and B readiness, the write limit of 1 to 32,
-                      no W beat before its AW, the summary after every earlier
-                      response, job_stop with an AW waiting
+unit_la_write         Built, 21 rows, all pass (below)
 ====================  =========================================================
+
+Writer Unit Bench
+=================
+
+The writer's bench (``dv/unit/la_write``) models the current buffer, the
+results unit and memory. The buffer model fills slot k mod 4 with CTU k,
+frees it only once the writer and the two other consumers have released it
+(the others after a random delay of up to ``other_max`` cycles), and flags a
+read of an empty or released slot. Tiles return in order 3 to 5 cycles after
+a random grant. The results model offers each CTU's map rows in walk order
+after its slot has been filled, with random gaps, then the summary, and
+raises ``rd_idle`` at a random time after the last fill. Every sample and map
+beat is drawn from a hash of the job, the CTU and the position.
+
+The memory model varies AW, W and B readiness and the response latency, and
+flags a W beat that has no address yet, a burst that crosses 4 KB, any byte
+outside the write sets, a byte written twice and a new address after a stop
+or an error. Expected bytes are computed in the bench from the slot contents
+and map beats that it supplies, with the formulas of the interface document,
+and a job that ends done must have written every byte of its sets. After a
+stop or an error each written byte must hold its final value, and the error
+report must name the failing burst's address, kind and response. The bound
+checker ``kme_la_write_sva`` adds the stable payloads, the fixed AW fields,
+the write limit, W after AW, wlast, the write sets by strobe, the summary
+after every response, done after the summary's OKAY response, one error per
+job and the FIFO depths. The rows are listed below. Every row with a stop or
+an error runs a second job that must end done and byte exact.
+
+========================  =====================================================
+Row                       Case
+========================  =====================================================
+la_write_basic_8, _10     200x70, random readiness, two jobs
+la_write_random_8, _10    Wide response latency (1 to 300), write limits 32
+                          and 5, slow AW and W
+la_write_narrow_8, _10    WL 232 and 104, so the last CTU is 40 samples wide
+                          and its last beat is short
+la_write_min_64           The smallest lowres picture, three jobs
+la_write_4kb_10           10-bit rows with a pitch of 4,224 bytes, so rows
+                          start at every 128-byte offset of a page
+la_write_4kb_wide_10      WL 968 at a base of 0xF80, rows meeting 4 KB
+la_write_limit1_wbp       Write limit 1 with W ready 20 % of cycles
+la_write_slot_late        30 CTUs whose slots the other consumers release up to
+                          3,000 cycles after the writer
+la_write_slverr_*         SLVERR on a lowres row, a map row and the summary,
+                          and on a lowres row with limit 2 while an AW waits
+la_write_stop_aw_wait*    job_stop while an AW is held waiting, limit 1 with W
+                          backpressure, and limit 4
+la_write_stop_summary     job_stop after the summary's address, before its
+                          response
+la_write_stop_random      job_stop at cycle 1,700 of a 10-bit job
+la_write_rate_8, _10      1920x128 with every channel ready, write rate
+========================  =====================================================
 
 Top-Level Tests
 ===============

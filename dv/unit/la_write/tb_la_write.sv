@@ -523,6 +523,8 @@ module tb_la_write;
   longint          last_b;
   longint          first_aw;
   int              raises_after_halt;
+  bit              aw_waiting_at_err;
+  bit              need_aw_wait;
 
   task automatic memory_reset();
     aw_addr_q.delete();
@@ -548,6 +550,7 @@ module tb_la_write;
     last_b            = 0;
     first_aw          = -1;
     raises_after_halt = 0;
+    aw_waiting_at_err = 0;
     mem.delete();
     written.delete();
   endtask
@@ -631,6 +634,8 @@ module tb_la_write;
           if (m_axi_wlast != (w_beat == aw_len_q[0]))
             fail($sformatf("wlast %0d on beat %0d of %0d", m_axi_wlast, w_beat, aw_len_q[0] + 1));
           if (m_axi_wlast) begin
+            // Hold the next address back until the failing response is in
+            if (need_aw_wait && aw_fail_q[0]) aw_hold = 1;
             w_beat = 0;
             b_addr_q.push_back(aw_addr_q.pop_front());
             b_fail_q.push_back(aw_fail_q.pop_front());
@@ -651,6 +656,7 @@ module tb_la_write;
         if (b_fail_q[0]) begin
           err_kind_seen = b_kind_q[0];
           if (err_cycle < 0) err_cycle = cycle;
+          if (m_axi_awvalid) aw_waiting_at_err = 1;
         end
         void'(b_addr_q.pop_front());
         void'(b_fail_q.pop_front());
@@ -702,6 +708,7 @@ module tb_la_write;
       endcase
     end
     if (stop_cycle >= 0 && cycle == stop_cycle + 4) aw_hold = 0;
+    if (err_cycle >= 0 && cycle == err_cycle + 4) aw_hold = 0;
   end
 
   // Job control raises job_stop once the writer reports its error
@@ -813,6 +820,7 @@ module tb_la_write;
         fail($sformatf("error source %0d for kind %0d", err_src, err_kind));
       if (done) fail("done after an error");
       if (summary_sent && err_kind != KIND_SUMMARY) fail("summary written by a failed job");
+      if (need_aw_wait && !aw_waiting_at_err) fail("no address was waiting when the error came");
     end else begin
       if (err_reports != 0) fail("error reported with no failed response");
       if (!stopped && !done) fail("job ended without done");
@@ -861,6 +869,7 @@ module tb_la_write;
     void'($value$plusargs("out_base=%d", out_base_arg));
     void'($value$plusargs("rate_min=%d", rate_min));
     rate = $test$plusargs("rate");
+    need_aw_wait = $test$plusargs("need_aw_wait");
 
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
