@@ -88,7 +88,7 @@ unit_la_intra         Every block of random pictures against an independent
 unit_la_results       Search and intra results in any order, the best choice
                       ties, sums against a direct sum, a half freed only after
                       the writer and the predictor unit are done
-unit_la_write         Built, 21 rows, all pass (below)
+unit_la_write         Built, 23 rows, all pass (below)
 ====================  =========================================================
 
 Writer Unit Bench
@@ -140,6 +140,9 @@ la_write_stop_aw_wait*    job_stop while an AW is held waiting, limit 1 with W
 la_write_stop_summary     job_stop after the summary's address, before its
                           response
 la_write_stop_random      job_stop at cycle 1,700 of a 10-bit job
+la_write_reset_8, _10     Reset of one to three cycles in mid-job with bursts
+                          awaiting responses, and the next job started in the
+                          first cycle after it
 la_write_rate_8, _10      1920x128 with every channel ready, write rate
 ========================  =====================================================
 

@@ -181,6 +181,8 @@ module tb_la_write;
   int     stop_mode = 0;
   int     stop_index = 0;
   int     stop_at = 0;
+  int     reset_at = 0;
+  bit     clear_at_once = 0;
   int     out_pitch_arg = 0;
   int     out_base_arg = -1;
   bit     rate = 0;
@@ -573,9 +575,19 @@ module tb_la_write;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      // The interconnect is reset with the writer and forgets its bursts
       m_axi_awready <= 1'b0;
       m_axi_wready  <= 1'b0;
       m_axi_bvalid  <= 1'b0;
+      aw_addr_q.delete();
+      aw_len_q.delete();
+      aw_fail_q.delete();
+      aw_kind_q.delete();
+      b_addr_q.delete();
+      b_fail_q.delete();
+      b_kind_q.delete();
+      b_due_q.delete();
+      w_beat = 0;
     end else if (in_job) begin
       // Nothing new once the stop or the error is seen
       if (aw_new && ((stop_cycle >= 0 && cycle > stop_cycle) || (err_cycle >= 0 && cycle > err_cycle + 1))) begin
@@ -731,6 +743,8 @@ module tb_la_write;
     int pitch;
     bit ended;
     bit stopped;
+    bit was_reset;
+    was_reset = 0;
     special = with_condition;
     ctu_cols = (wl + 63) / 64;
     ctu_rows = (hl + 63) / 64;
@@ -754,7 +768,9 @@ module tb_la_write;
     results_reset();
     memory_reset();
 
-    @(negedge clk);
+    // After a reset the job starts in the first cycle out of reset
+    if (clear_at_once) clear_at_once = 0;
+    else @(negedge clk);
     job_clear = 1'b1;
     job_stop  = 1'b0;
     @(negedge clk);
@@ -776,6 +792,22 @@ module tb_la_write;
         stopped = 1;
         ended   = 1;
       end
+      if (special && reset_at > 0 && cycle - job_start == reset_at) begin
+        rst_n = 1'b0;
+        repeat (pick(1, 3)) @(negedge clk);
+        rst_n = 1'b1;
+        was_reset = 1;
+        ended = 1;
+      end
+    end
+
+    // A reset leaves the job's bytes unspecified, and the next job starts at once
+    if (was_reset) begin
+      $display("job %0d: reset at cycle %0d of the job after %0d bursts, %0d awaiting a response",
+               job, reset_at, aw_total, aw_total - b_total);
+      in_job = 0;
+      clear_at_once = 1;
+      return;
     end
 
     // Nothing moves after the end
@@ -865,6 +897,7 @@ module tb_la_write;
     void'($value$plusargs("stop_mode=%d", stop_mode));
     void'($value$plusargs("stop_index=%d", stop_index));
     void'($value$plusargs("stop_at=%d", stop_at));
+    void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("out_pitch=%d", out_pitch_arg));
     void'($value$plusargs("out_base=%d", out_base_arg));
     void'($value$plusargs("rate_min=%d", rate_min));
@@ -879,7 +912,7 @@ module tb_la_write;
       int saved_err_kind;
       saved_err_kind = err_kind;
       if (job > 0) err_kind = KIND_NONE;
-      run_job(job == 0 && (err_kind != KIND_NONE || stop_mode != 0));
+      run_job(job == 0 && (err_kind != KIND_NONE || stop_mode != 0 || reset_at > 0));
       err_kind = saved_err_kind;
     end
 
