@@ -26,6 +26,9 @@ ELAB_FRAC_CMD = $(SYN_TOOL) lint --top kme_frac_top --rules chip --no-latches \
 # The lookahead engine's list holds its register unit alone for now
 ELAB_LA_CMD = $(SYN_TOOL) lint --top kme_la_regs --rules chip --no-latches \
   $(foreach m,$(ELAB_MACROS),--blackbox $(m)) $(foreach m,$(ELAB_MACROS),rtl/macros/$(m).v) -f
+# The lookahead writer, a top of its own until the block's top level exists
+ELAB_LA_WRITE_CMD = $(SYN_TOOL) lint --top kme_la_write --rules chip --no-latches \
+  $(foreach m,$(ELAB_MACROS),--blackbox $(m)) $(foreach m,$(ELAB_MACROS),rtl/macros/$(m).v) -f
 
 export SIM_TEMPLATE
 export NETSIM_TEMPLATE
