@@ -149,6 +149,7 @@ elab:
 	$(ELAB_CMD) $(RTL_LIST)
 	$(ELAB_FRAC_CMD) $(FRAC_LIST)
 	$(ELAB_LA_CMD) $(LA_LIST)
+	$(ELAB_LA_WRITE_CMD) $(LA_LIST)
 
 synth:
 	bash tools/synth.sh $(BUILD)/synth
