@@ -152,7 +152,7 @@ elab:
 	$(ELAB_FRAC_CMD) $(FRAC_LIST)
 	$(ELAB_LA_CMD) $(LA_LIST)
 	$(ELAB_UNIT_CMD) kme_la_results -f $(LA_LIST)
-	$(ELAB_LA_WRITE_CMD) $(LA_LIST)
+	$(ELAB_UNIT_CMD) kme_la_write -f $(LA_LIST)
 
 synth:
 	bash tools/synth.sh $(BUILD)/synth
