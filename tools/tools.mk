@@ -29,9 +29,6 @@ ELAB_LA_CMD = $(SYN_TOOL) lint --top kme_la_regs --rules chip --no-latches \
 # Any other unit as its own top, named after the command with its file list
 ELAB_UNIT_CMD = $(SYN_TOOL) lint --rules chip --no-latches \
   $(foreach m,$(ELAB_MACROS),--blackbox $(m)) $(foreach m,$(ELAB_MACROS),rtl/macros/$(m).v) --top
-# The lookahead writer, a top of its own until the block's top level exists
-ELAB_LA_WRITE_CMD = $(SYN_TOOL) lint --top kme_la_write --rules chip --no-latches \
-  $(foreach m,$(ELAB_MACROS),--blackbox $(m)) $(foreach m,$(ELAB_MACROS),rtl/macros/$(m).v) -f
 
 export SIM_TEMPLATE
 export NETSIM_TEMPLATE
