@@ -94,7 +94,7 @@ unit_la_results       Search and intra results in any order and timing, the
                       independent computation, no CTU allocated while two are
                       held, the summary held until job_clear, job_stop with
                       an offer waiting and a reset in mid-job
-unit_la_write         Built, 23 rows, all pass (below)
+unit_la_write         Built, 26 rows, all pass (below)
 ====================  =========================================================
 
 Writer Unit Bench
@@ -149,6 +149,8 @@ la_write_stop_random      job_stop at cycle 1,700 of a 10-bit job
 la_write_reset_8, _10     Reset of one to three cycles in mid-job with bursts
                           awaiting responses, and the next job started in the
                           first cycle after it
+la_write_mix_s31 to _s33  Mixed sizes, depths, limits (3, 7, 16), gaps and
+                          latencies, two or three jobs each
 la_write_rate_8, _10      1920x128 with every channel ready, write rate
 ========================  =====================================================
 
