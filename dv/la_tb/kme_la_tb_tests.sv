@@ -129,6 +129,13 @@ package kme_la_tb_tests_pkg;
       note($sformatf("submitted %s", job.describe()));
     endtask
 
+    // Software sees the end of the last job once STATUS reads idle
+    task wait_status_idle();
+      logic [31:0] value;
+      do reg_read("STATUS", value);
+      while (value != 0);
+    endtask
+
     task wait_idle(longint limit = 50_000_000);
       longint start = cycle();
       while (sb.pending() != 0) begin
@@ -321,6 +328,7 @@ package kme_la_tb_tests_pkg;
       logic [31:0] value;
       foreach (chain[i]) submit(chain[i]);
       wait_idle();
+      wait_status_idle();
       expect_last(chain[chain.size()-1], ST_DONE, what);
       expect_result(chain[chain.size()-1], what);
       reg_read("IRQ_STATUS", value);
@@ -556,6 +564,7 @@ package kme_la_tb_tests_pkg;
         fail($sformatf("LAST_JOB %h after the drain, expected the queued job flushed", value));
       sb.settle_declared(cycle());
       wait_idle();
+      wait_status_idle();
       expect_last(late, ST_DONE, "job submitted during the drain");
       expect_result(late, "job submitted during the drain");
       clear_irq();
@@ -633,6 +642,7 @@ package kme_la_tb_tests_pkg;
       spare.tag = 'hDEAD;
       program_job(spare);
       wait_idle();
+      wait_status_idle();
       expect_last(chain[2], ST_DONE, "queue");
       expect_result(chain[2], "queue");
       reg_expect("TAG", 'hDEAD, "TAG written while jobs ran");
