@@ -181,7 +181,8 @@ interface kme_la_tb_mem (
     store.read_bursts++;
     owner.read_bytes += 32 * (longint'(arlen) + 1);
 
-    if (store.rd_err_source >= 0 && !store.rd_err_sent && source == store.rd_err_source &&
+    if (store.rd_err_source >= 0 && !store.rd_err_sent &&
+        (source == store.rd_err_source || store.rd_err_when_aw_waits) &&
         (!store.rd_err_when_aw_waits || aw_waits)) begin
       store.rd_err_count++;
       if (store.rd_err_count >= store.rd_err_burst) begin
@@ -387,6 +388,8 @@ interface kme_la_tb_mem (
         fail($sformatf("AXI manager valid or ready unknown: arvalid %b rready %b awvalid %b wvalid %b bready %b",
                        arvalid, rready, awvalid, wvalid, bready));
 
+      aw_waits = awvalid && !awready;
+
       // Read address
       if (ar_stalled && (!arvalid || {arid, araddr, arlen} != ar_held[52:0]))
         fail("AR payload changed or valid dropped before arready");
@@ -414,7 +417,6 @@ interface kme_la_tb_mem (
       // same cycle
       if (aw_stalled && (!awvalid || {awid, awaddr, awlen} != aw_held))
         fail("AW payload changed or valid dropped before awready");
-      aw_waits = awvalid && !awready;
       if (awvalid && awready) accept_write_address();
       aw_stalled = awvalid && !awready;
       aw_held    = {awid, awaddr, awlen};

@@ -515,7 +515,8 @@ package kme_la_tb_pkg;
   // Independent checks
   // ---------------------------------------------------------------------------
   // Intra SAD of one mode, from the neighbor and substitution rules
-  function automatic void intra_sads(int low[], int lw, int lh, bit ten_bit, int bx, int by,
+  function automatic void intra_sads(const ref int low[], input int lw, input int lh,
+                                     input bit ten_bit, input int bx, input int by,
                                      output int sad[4]);
     int value[18];
     bit available[18];
@@ -903,8 +904,9 @@ package kme_la_tb_pkg;
 
     // Predicted vector: the median of the left, above and above-right
     // blocks' vectors of the same reference, unavailable ones as zero
-    function void predicted(kme_la_job job, bit [127:0] entry[], int ref_index, int c, int r,
-                            output int pmvx, output int pmvy);
+    function automatic void predicted(kme_la_job job, const ref bit [127:0] entry[],
+                                      input int ref_index, input int c, input int r,
+                                      output int pmvx, output int pmvy);
       int x[3] = '{0, 0, 0};
       int y[3] = '{0, 0, 0};
       int n = job.columns();

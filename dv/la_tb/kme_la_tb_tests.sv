@@ -497,7 +497,7 @@ package kme_la_tb_tests_pkg;
       reg_write("IRQ_ENABLE", irq_all);
       if (kind == "read") begin
         memory.rd_err_source        = 2;
-        memory.rd_err_burst         = 30;
+        memory.rd_err_burst         = 1;
         memory.rd_err_beat          = 0;
         memory.rd_err_count         = 0;
         memory.rd_err_when_aw_waits = 1;
@@ -518,6 +518,8 @@ package kme_la_tb_tests_pkg;
       end else wait_irq("ERROR");
       check_quiet(what);
       expect_last(victim, status, what);
+      if (kind == "read")
+        axil_expect(reg_addr("ERR_ADDR_LO"), memory.rd_err_addr[31:0], "ERR_ADDR_LO");
       sb.end_head(status, cycle());
       memory.rd_err_source        = -1;
       memory.rd_err_when_aw_waits = 0;
