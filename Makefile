@@ -31,9 +31,9 @@ check: lint test test-verilator coverage coverage-frac elab formal mutants
 # The refinement engine leaves the fetch engine's field ports open, because
 # FIELD = 0 removes the logic behind them. Its slang run passes only when each
 # warning is waived by name in rtl/lint/slang_frac_waivers.txt, and Verilator
-# waives the same ports in rtl/lint/waivers.vlt. The lookahead engine's list
-# holds only its register unit so far, which has no RAM, so it is linted
-# without the macro models that slang would report as unused.
+# waives the same ports in rtl/lint/waivers.vlt. Until the lookahead engine
+# has its top, each of its built units is linted as a top of its own, and
+# slang takes them all at once so that no module of the list is unused.
 lint:
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_top \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(RTL_LIST)
@@ -43,8 +43,10 @@ lint:
 	python3 rtl/lint/slang_check.py rtl/lint/slang_frac_waivers.txt -- \
 	  slang --top kme_frac_top -Weverything -f rtl/kme_macros.f -f $(FRAC_LIST)
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_regs \
-	  rtl/lint/waivers.vlt -f $(LA_LIST)
-	slang --top kme_la_regs -Weverything -f $(LA_LIST)
+	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_intra \
+	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
+	slang --top kme_la_regs --top kme_la_intra -Weverything -f rtl/kme_macros.f -f $(LA_LIST)
 
 # -----------------------------------------------------------------------------
 # Tests

@@ -2,3 +2,7 @@
 rtl/kme_la_regs_check.v
 rtl/kme_la_regs_param.v
 rtl/kme_la_regs.v
+rtl/kme_ram_sp.v
+rtl/kme_ctu_walk.v
+rtl/kme_la_intra_pred.v
+rtl/kme_la_intra.v

@@ -144,4 +144,20 @@
 `define KME_LA_CB_INTRA         1
 `define KME_LA_CB_WRITE         2
 
+// -----------------------------------------------------------------------------
+// Intra estimate
+// -----------------------------------------------------------------------------
+// A tile read's tag holds the tile column and whether the tile is the next
+// tile row, read only for the below-left samples of the lower block row.
+`define KME_LA_IT_TCOL          1:0
+`define KME_LA_IT_NEXT          2
+`define KME_LA_INTRA_FIFO_DEPTH 4
+`define KME_LA_INTRA_LB_WORDS   256
+`define KME_LA_INTRA_LB_ADDR_W  8
+`define KME_LA_INTRA_LB_BANKS   3
+`define KME_LA_INTRA_LB_BANK_W  32
+`define KME_LA_INTRA_PART_W     14
+`define KME_LA_INTRA_DC_W       14
+`define KME_LA_INTRA_RSUM_W     13
+
 `endif

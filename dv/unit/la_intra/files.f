@@ -1,0 +1,5 @@
++incdir+rtl/include
+-f rtl/kme_macros.f
+-f rtl/kme_la.f
+-f rtl/kme_la_sva.f
+dv/unit/la_intra/tb_la_intra.sv
