@@ -127,8 +127,10 @@ module kme_la_intra (
   reg  [             2:0] inflight_reg;
   reg                     release_reg;
 
-  // Neighbor stores
-  reg  [   TILE_BITS-1:0] tile_reg                                                            [0:3];
+  // Neighbor stores. The tiles are one vector rather than an array, because
+  // they are flops read in parallel and not a RAM.
+  reg  [ 4*TILE_BITS-1:0] tile_reg;
+  wire [   TILE_BITS-1:0] tiles                                                               [0:3];
   reg  [      DIM*SW-1:0] left_col_reg                                                        [0:3];
   reg  [(CTU_N+1)*SW-1:0] above_reg;
   reg  [    ROW_BITS-1:0] below_reg;
@@ -178,7 +180,7 @@ module kme_la_intra (
   wire              ctu_go = (state_reg == ST_IDLE) && walk_valid && ia_valid &&
       cb_slot_full[next_slot_reg] && !job_stop && !job_clear;
 
-  assign ia_ready   = (state_reg == ST_IDLE) && walk_valid && cb_slot_full[next_slot_reg] &&
+  assign ia_ready   = rst_n && (state_reg == ST_IDLE) && walk_valid && cb_slot_full[next_slot_reg] &&
       !job_stop && !job_clear;
   assign walk_ready = ctu_go;
 
@@ -342,13 +344,13 @@ module kme_la_intra (
   wire [1:0] rs_tcol = cb_rs_tag[`KME_LA_IT_TCOL];
   wire       rs_next = cb_rs_tag[`KME_LA_IT_NEXT];
 
-  assign cb_rd_valid = (state_reg == ST_LOAD) && (req_count_reg != req_total_reg);
+  assign cb_rd_valid = rst_n && (state_reg == ST_LOAD) && (req_count_reg != req_total_reg);
   assign cb_rd_slot = slot_reg;
   assign cb_rd_trow = req_count_reg[2] ? t_reg + 2'd1 : t_reg;
   assign cb_rd_tcol = req_count_reg[1:0];
   assign cb_rd_tag = {{(`KME_TAG_W - 3) {1'b0}}, req_count_reg[2], req_count_reg[1:0]};
 
-  assign cb_release_valid = release_reg;
+  assign cb_release_valid = rst_n && release_reg;
   assign cb_release_slot = slot_reg;
 
   // ---------------------------------------------------------------------------
@@ -361,7 +363,7 @@ module kme_la_intra (
   // verilator lint_off UNUSEDSIGNAL
   wire [     LB_W-1:0] lb_rdata;
   // verilator lint_on UNUSEDSIGNAL
-  wire [   DIM*SW-1:0] lb_row = tile_reg[step_reg[2:1]][(DIM-1)*DIM*SW+:DIM*SW];
+  wire [   DIM*SW-1:0] lb_row = tiles[step_reg[2:1]][(DIM-1)*DIM*SW+:DIM*SW];
 
   assign lb_wdata = {
     {(LB_W - ROW_BITS) {1'b0}}, step_reg[0] ? lb_row[ROW_BITS+:ROW_BITS] : lb_row[ROW_BITS-1:0]
@@ -393,8 +395,11 @@ module kme_la_intra (
   integer              c;
 
   generate
+    for (m = 0; m < 4; m = m + 1) begin : g_tiles
+      assign tiles[m] = tile_reg[m*TILE_BITS+:TILE_BITS];
+    end
     for (m = 0; m < DIM; m = m + 1) begin : g_right_col
-      assign right_col[m*SW+:SW] = tile_reg[3][(m*DIM+DIM-1)*SW+:SW];
+      assign right_col[m*SW+:SW] = tiles[3][(m*DIM+DIM-1)*SW+:SW];
     end
   endgenerate
 
@@ -404,7 +409,12 @@ module kme_la_intra (
         below_reg[below_base+:SW]       <= cb_rs_tile[7*SW+:SW];
         below_reg[below_base+7'd10+:SW] <= cb_rs_tile[15*SW+:SW];
       end else begin
-        tile_reg[rs_tcol] <= cb_rs_tile;
+        case (rs_tcol)
+          2'd0: tile_reg[0*TILE_BITS+:TILE_BITS] <= cb_rs_tile;
+          2'd1: tile_reg[1*TILE_BITS+:TILE_BITS] <= cb_rs_tile;
+          2'd2: tile_reg[2*TILE_BITS+:TILE_BITS] <= cb_rs_tile;
+          default: tile_reg[3*TILE_BITS+:TILE_BITS] <= cb_rs_tile;
+        endcase
       end
     end
 
@@ -420,7 +430,7 @@ module kme_la_intra (
     // right column the left column of the next CTU
     if (state_reg == ST_TROW_END) begin
       for (c = 0; c < 4; c = c + 1) begin
-        above_reg[c*DIM*SW+:DIM*SW] <= tile_reg[c][(DIM-1)*DIM*SW+:DIM*SW];
+        above_reg[c*DIM*SW+:DIM*SW] <= tiles[c][(DIM-1)*DIM*SW+:DIM*SW];
       end
       left_col_reg[t_reg] <= right_col;
     end
@@ -432,8 +442,8 @@ module kme_la_intra (
   wire [          3:0] row_in_tile = {p_reg, i_reg};
   wire [          2:0] k_before = k_reg - 3'd1;
   wire [          2:0] k_after = k_reg + 3'd1;
-  wire [TILE_BITS-1:0] tile_here = tile_reg[k_reg[2:1]];
-  wire [TILE_BITS-1:0] tile_before = tile_reg[k_before[2:1]];
+  wire [TILE_BITS-1:0] tile_here = tiles[k_reg[2:1]];
+  wire [TILE_BITS-1:0] tile_before = tiles[k_before[2:1]];
   wire [   DIM*SW-1:0] left_trow = left_col_reg[t_reg];
   wire [       SW-1:0] left_trow_next = left_col_reg[t_reg+2'd1][SW-1:0];
 
@@ -474,8 +484,8 @@ module kme_la_intra (
 
   // Block column 7 has an above-right sample only in the CTU's top block row,
   // where it comes from the line buffer word past the CTU
-  wire [       SW-1:0] after_row_7 = k_reg[0] ? tile_reg[k_after[2:1]][(DIM/2-1)*DIM*SW+:SW] :
-      tile_reg[k_after[2:1]][((DIM/2-1)*DIM+8)*SW+:SW];
+  wire [       SW-1:0] after_row_7 = k_reg[0] ? tiles[k_after[2:1]][(DIM/2-1)*DIM*SW+:SW] :
+      tiles[k_after[2:1]][((DIM/2-1)*DIM+8)*SW+:SW];
   wire [       SW-1:0] above_far = (k_reg == 3'd7) ? above_reg[CTU_N*SW+:SW] :
       above_words[k_after][SW-1:0];
 
@@ -633,7 +643,7 @@ module kme_la_intra (
     end
   end
 
-  assign ir_valid = (fifo_count_reg != 3'd0) && !job_stop;
+  assign ir_valid = rst_n && (fifo_count_reg != 3'd0) && !job_stop;
   assign ir_half = head[FIFO_W-1];
   assign ir_index = head[COST_W+MODE_W+:IDX_W];
   assign ir_cost = head[MODE_W+:COST_W];

@@ -504,9 +504,10 @@ module tb_la_intra;
   longint job_cycles;
 
   // Runs one job. A stop_after of zero or more raises job_stop that many
-  // cycles after frame start and ends the job by the drain instead.
+  // cycles after frame start and ends the job by the drain instead, or by a
+  // reset when by_reset is set.
   task automatic run_job(input int width, input int height, input bit ten_bit,
-                         input pic_kind_t kind, input int stop_after);
+                         input pic_kind_t kind, input int stop_after, input bit by_reset = 1'b0);
     longint start;
     wl = width;
     hl = height;
@@ -534,6 +535,22 @@ module tb_la_intra;
     @(posedge clk);
     job_clear <= 1'b0;
     start = cycle;
+
+    if (stop_after >= 0 && by_reset) begin
+      repeat (stop_after) @(posedge clk);
+      rst_n <= 1'b0;
+      repeat (3) begin
+        @(posedge clk);
+        if (ia_ready !== 1'b0 || cb_rd_valid !== 1'b0 || ir_valid !== 1'b0 ||
+            cb_release_valid !== 1'b0)
+          fail("handshake raised during reset");
+      end
+      if (idle !== 1'b1) fail("unit not idle at the end of reset");
+      rst_n <= 1'b1;
+      $display("job %0dx%0d reset after %0d cycles with %0d of %0d CTUs done", wl, hl, stop_after,
+               ctus_done, ctu_count);
+      return;
+    end
 
     if (stop_after >= 0) begin
       repeat (stop_after) @(posedge clk);
@@ -633,6 +650,16 @@ module tb_la_intra;
     end
   endtask
 
+  // Resets in mid-job, each followed by a job whose frame start is the first
+  // cycle after the reset
+  task automatic scenario_reset(input int jobs);
+    for (int n = 0; n < jobs; n++) begin
+      set_pressure(pick(0, 1) != 0);
+      run_job(8 * pick(8, 34), pick(64, 200), pick(0, 1) != 0, PIC_MIXED, pick(0, 3000), 1'b1);
+      run_job(8 * pick(8, 20), pick(64, 140), pick(0, 1) != 0, PIC_MIXED, -1);
+    end
+  endtask
+
   // Cycles per CTU of the interior CTU rows with no stall from outside
   task automatic scenario_rate();
     real per_ctu;
@@ -673,6 +700,7 @@ module tb_la_intra;
       "random8": scenario_random(1'b0, 6);
       "random10": scenario_random(1'b1, 6);
       "stop": scenario_stop(4);
+      "reset": scenario_reset(4);
       "rate": scenario_rate();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
