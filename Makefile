@@ -16,7 +16,7 @@ FRAC_TOP_LIST  := dv/tests/frac_top.list
 SYS_TOP_LIST   := dv/tests/sys_top.list
 
 .PHONY: all check lint test test-unit test-top test-frac test-long test-verilator coverage coverage-full \
-  coverage-frac inputs model-test elab formal synth synth-frac study pnr pnr-frac equiv equiv-frac netsim netsim-frac \
+  coverage-frac inputs model-test elab formal synth synth-frac synth-la-intra study pnr pnr-frac equiv equiv-frac netsim netsim-frac \
   mutants mutants-proofs \
   clean
 
@@ -148,12 +148,18 @@ elab:
 	$(ELAB_CMD) $(RTL_LIST)
 	$(ELAB_FRAC_CMD) $(FRAC_LIST)
 	$(ELAB_LA_CMD) $(LA_LIST)
+	$(ELAB_LA_INTRA_CMD) $(LA_LIST)
 
 synth:
 	bash tools/synth.sh $(BUILD)/synth
 
 synth-frac:
 	bash tools/synth.sh $(BUILD)/synth_frac $(FRAC_LIST) kme_frac_top
+
+# The lookahead intra estimate alone, whose ports have no delays set, so only
+# its paths between registers are timed
+synth-la-intra:
+	bash tools/synth.sh $(BUILD)/synth_la_intra $(LA_LIST) kme_la_intra
 
 # The integer engine's search quality study, in the C model
 study: inputs
