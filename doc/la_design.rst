@@ -179,16 +179,63 @@ of its fields itself.
 Intra estimate
 --------------
 
-``kme_la_intra`` starts a CTU only once the results unit has given it a
-results half. It reads the slot one tile row (16 lowres rows) at a time and
-takes the blocks in raster order. For each block it forms the 18 neighbors
-with the availability and substitution rules of the interface document, from
-three sources: the slot, the right column of the previous CTU of the row (64
-samples in registers), and a line buffer holding the bottom row of the CTU row
-above (WL + 8 samples of 10 bits on ``kme_ram_sp``). It computes the four
-predictions of one block row per cycle and accumulates the four SADs, about
-600 cycles per CTU. It reports the intra cost and mode of each block with the
-block's index, and releases the slot after the CTU's last block.
+``kme_la_intra`` walks the lowres picture with its own ``kme_ctu_walk``. It
+starts a CTU once the walk holds it, the results unit offers its half and its
+slot is full, and takes the half in that cycle. It reads the slot one tile
+row (16 lowres rows, four tiles) at a time into registers and issues the
+blocks of the tile row in raster order, one block row of eight samples a
+cycle. The lower block row of a tile row takes its below-left samples from
+the first row of the next tile row, so each tile-row load but the CTU's last
+also reads the four tiles of the next tile row and keeps columns 7 and 15 of
+their first row. A whole CTU therefore takes 28 tile reads. The slot is
+released in the cycle after the last tile of the CTU's last tile row has
+returned.
+
+The 18 neighbors of each block come from the stores listed below, with the
+availability and substitution rules of the interface document.
+
+===============  ==========================================  =====================================
+Store            Contents                                    Size
+===============  ==========================================  =====================================
+Tile row         The four tiles of the tile row under issue  4 x 256 samples in flops
+Above row        The bottom row of the tile row above, or    65 samples in flops
+                 the line buffer from x0 to x0 + 64 for the
+                 CTU's top tile row
+Left column      The right column of the previous CTU of     64 samples in flops
+                 the row, replaced by the CTU's own column
+                 one tile row at a time once used
+Next row         Columns 7 and 15 of each tile's first row   8 samples in flops
+                 in the next tile row
+Line buffer      The bottom row of the CTU row above         256 words of 8 samples, three
+                                                             ``kme_ram_sp`` of 256 x 32 bits
+                                                             (fakeram7_256x32)
+===============  ==========================================  =====================================
+
+A CTU below the first CTU row reads nine line-buffer words before its first
+tile row, and a CTU with a CTU row below it writes its bottom row as eight
+words after its last tile row. The buffer holds WL samples rather than WL + 8,
+because the above-right sample at x = WL is never available.
+
+Each block row passes an issue register and seven stages: substitution, the DC
+sum and the planar terms, the four predictions, 32 absolute differences, the
+row sums, the block SADs, and the choice of the lowest SAD with the lower code
+on a tie. Planar multiplies only by 1 to 8, as shifted adds. A block is issued
+only when one of the four entries of the result FIFO is free for it, counting
+the blocks in the pipeline, so the pipeline never stalls and ``ir_ready``
+holds back only the issue of the next block.
+
+Under ``job_stop`` the unit takes no new CTU and starts no new block. It
+finishes the tile reads it has made and the blocks it has issued, drops every
+result and keeps ``ir_valid`` low. ``idle`` is high when no CTU is in
+progress, no block is in the pipeline and the FIFO is empty. ``job_clear``
+returns the unit to its reset state and restarts its walk.
+
+With no stall from outside, an interior CTU takes 574.6 cycles (make test,
+row ``unit_la_intra_rate``): 512 block-row cycles, four tile-row loads and
+the line-buffer reads and writes. Synthesis of the unit alone at the slow
+corner (make synth-la-intra) estimates 811 ps of slack at 3.0 ns between
+registers, with 49,317 cells of which 13,483 are registers. Its ports have no
+delays set in that run.
 
 Results
 -------
@@ -387,7 +434,7 @@ Memory                Size                                  Macros
 ====================  ====================================  ===============================
 Reference windows     2 x 256 columns x 128 rows            2 x 32 fakeram7_64x256
 Current CTU slots     4 x 64 x 64 samples                   16 fakeram7_64x256
-Intra line buffer     2,056 samples x 10 bits               to be chosen in the build
+Intra line buffer     2,048 samples x 10 bits               3 fakeram7_256x32
 Results store         2 halves x 64 entries                 to be chosen in the build
 ====================  ====================================  ===============================
 

@@ -82,9 +82,15 @@ unit_fetch_reduce     The reducing current path against an independent
                       heights, 10-bit rows that meet a 4 KB boundary
 unit_cur_buf_share    Three consumers with random request patterns, the grant
                       bound, a slot freed only after its last release
-unit_la_intra         Every block of random pictures against an independent
-                      computation, each availability case at each CTU and
-                      picture edge, results halves granted late
+unit_la_intra         Every block against an independent computation, on
+                      random, patterned, flat, two-level and all-maximum
+                      pictures at 8 and 10 bits: the one-CTU picture, right
+                      edges with WL not a multiple of 64, bottoms with HL not
+                      a multiple of 8 or 64, both availability exceptions
+                      (counted), random grant, half and result delays,
+                      job_stop and reset at random points, each followed by a
+                      whole job, a random start state, and the cycles per
+                      interior CTU
 unit_la_results       Search and intra results in any order, the best choice
                       ties, sums against a direct sum, a half freed only after
                       the writer and the predictor unit are done
