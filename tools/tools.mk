@@ -23,11 +23,8 @@ ELAB_CMD = $(SYN_TOOL) lint --top kme_top --rules chip --no-latches \
   $(foreach m,$(ELAB_MACROS),--blackbox $(m)) $(foreach m,$(ELAB_MACROS),rtl/macros/$(m).v) -f
 ELAB_FRAC_CMD = $(SYN_TOOL) lint --top kme_frac_top --rules chip --no-latches \
   $(foreach m,$(ELAB_MACROS),--blackbox $(m)) $(foreach m,$(ELAB_MACROS),rtl/macros/$(m).v) -f
-# The lookahead engine has no top yet, so each of its built units is checked
-# as a top of its own
+# The lookahead engine's list holds its register unit alone for now
 ELAB_LA_CMD = $(SYN_TOOL) lint --top kme_la_regs --rules chip --no-latches \
-  $(foreach m,$(ELAB_MACROS),--blackbox $(m)) $(foreach m,$(ELAB_MACROS),rtl/macros/$(m).v) -f
-ELAB_LA_INTRA_CMD = $(SYN_TOOL) lint --top kme_la_intra --rules chip --no-latches \
   $(foreach m,$(ELAB_MACROS),--blackbox $(m)) $(foreach m,$(ELAB_MACROS),rtl/macros/$(m).v) -f
 
 export SIM_TEMPLATE
