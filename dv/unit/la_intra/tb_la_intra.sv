@@ -620,6 +620,14 @@ module tb_la_intra;
     if (above_right_exceptions == 0) fail("no block met the above-right exception");
   endtask
 
+  // The widest lowres picture, whose last CTU reads the line buffer's last
+  // word, and WL 968 from a width of 1928
+  task automatic scenario_wide();
+    set_pressure(1'b1);
+    run_job(2048, 72, 1'b1, PIC_MIXED, -1);
+    run_job(968, 135, 1'b0, PIC_MIXED, -1);
+  endtask
+
   task automatic scenario_flat();
     set_pressure(1'b1);
     run_job(136, 100, 1'b0, PIC_FLAT, -1);
@@ -695,10 +703,11 @@ module tb_la_intra;
     case (scenario)
       "first": scenario_first();
       "edges": scenario_edges();
+      "wide": scenario_wide();
       "flat": scenario_flat();
       "max": scenario_max();
-      "random8": scenario_random(1'b0, 6);
-      "random10": scenario_random(1'b1, 6);
+      "random8": scenario_random(1'b0, 10);
+      "random10": scenario_random(1'b1, 10);
       "stop": scenario_stop(4);
       "reset": scenario_reset(4);
       "rate": scenario_rate();
