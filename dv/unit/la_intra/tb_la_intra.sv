@@ -5,6 +5,8 @@
 
 module tb_la_intra;
 
+  `include "kme_la_model_dpi.svh"
+
   localparam longint WATCHDOG_CYCLES = 2000000;
   localparam int CB_LATENCY = 3;
   localparam int STOP_DRAIN_LIMIT = 200;
@@ -233,6 +235,56 @@ module tb_la_intra;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Second opinion of the reference model
+  // ---------------------------------------------------------------------------
+  // The model runs a job with no reference on a full-resolution picture whose
+  // 2x2 groups each repeat one lowres sample, so its lowres picture is the
+  // bench's own.
+  bit use_model;
+
+  task automatic model_job();
+    int status;
+    status = kme_la_model_picture(KME_LA_MODEL_CUR, 2 * wl, 2 * hl);
+    for (int y = 0; y < 2 * hl; y++) begin
+      for (int x = 0; x < 2 * wl; x++) begin
+        status |= kme_la_model_set_sample(KME_LA_MODEL_CUR, x, y, low(x / 2, y / 2));
+      end
+    end
+    if (status != 0) fail("model picture not taken");
+    if (kme_la_model_job(2 * wl, 2 * hl, int'(ten), 0, 64, 32, 16, 0, 0, 0) < 0)
+      fail("model job not taken");
+  endtask
+
+  task automatic model_compare(input int bx, input int by, input int cost, input int mode,
+                               input int sad[4]);
+    int word;
+    for (int m = 0; m < 4; m++) begin
+      if (kme_la_model_last_intra_sad(bx, by, m) != sad[m])
+        fail($sformatf(
+             "block (%0d, %0d): mode %0d SAD %0d here, %0d in the model",
+             bx,
+             by,
+             m,
+             sad[m],
+             kme_la_model_last_intra_sad(
+                 bx, by, m
+             )
+             ));
+    end
+    word = kme_la_model_entry_word(bx / 8, by / 8, 2);
+    if (word[19:0] != 20'(cost) || word[21:20] != 2'(mode))
+      fail($sformatf(
+           "block (%0d, %0d): cost %0d mode %0d here, %0d mode %0d in the model",
+           bx,
+           by,
+           cost,
+           mode,
+           word[19:0],
+           word[21:20]
+           ));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Environment: current buffer, results halves and intra results
   // ---------------------------------------------------------------------------
   // Knobs of the running scenario, in percent or cycles
@@ -364,6 +416,7 @@ module tb_la_intra;
             fail($sformatf("second result for block %0d of CTU %0d", ir_index, k));
           end else begin
             intra_expect(bx, by, cost, mode, sad);
+            if (use_model) model_compare(bx, by, cost, mode, sad);
             if (ir_cost != 16'(cost) || ir_mode != 2'(mode))
               fail($sformatf(
                    "block (%0d, %0d): cost %0d mode %0d, expected %0d mode %0d (SADs %0d %0d %0d %0d)",
@@ -516,6 +569,7 @@ module tb_la_intra;
     ctu_rows = (hl + 63) / 64;
     ctu_count = ctu_cols * ctu_rows;
     make_picture(kind);
+    if (use_model) model_job();
     got_count = new[ctu_count];
     got = new[ctu_count];
     ia_cycle = new[ctu_count];
@@ -687,6 +741,7 @@ module tb_la_intra;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random10";
+    use_model = $test$plusargs("model");
     void'($urandom(seed));
     below_left_exceptions  = 0;
     above_right_exceptions = 0;
