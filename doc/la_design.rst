@@ -509,5 +509,7 @@ about 3,400 cycles per CTU (the integer engine's measured 8x8 figure with two
 references) and 6,100 cycles (its own planned estimate), so 3,500 to 6,300
 cycles per CTU are expected. The current region (65,536 bytes at 10 bits with
 the stripes) takes about 3,300 cycles at the integer engine's read rate, and
-the intra estimate about 600 cycles in parallel with the search. These are
-estimates, and no figure has been measured.
+the intra estimate about 600 cycles in parallel with the search. The intra
+estimate's unit bench measures 574.6 cycles (make test, row
+``unit_la_intra_rate``). The other figures are estimates, and none has been
+measured.
