@@ -662,7 +662,8 @@ module tb_la_intra;
   endtask
 
   // Right edges with WL not a multiple of 64, bottoms with HL not a multiple
-  // of 8 or of 64, and the CTU edges between them
+  // of 8 or of 64, bottoms that end a tile row or its upper block row, and
+  // the CTU edges between them
   task automatic scenario_edges();
     set_pressure(1'b1);
     run_job(200, 133, 1'b1, PIC_MIXED, -1);
@@ -670,6 +671,8 @@ module tb_la_intra;
     run_job(72, 129, 1'b1, PIC_RANDOM, -1);
     run_job(128, 190, 1'b0, PIC_MIXED, -1);
     run_job(264, 65, 1'b1, PIC_MIXED, -1);
+    run_job(192, 136, 1'b0, PIC_MIXED, -1);
+    run_job(120, 112, 1'b1, PIC_RANDOM, -1);
     if (below_left_exceptions == 0) fail("no block met the below-left exception");
     if (above_right_exceptions == 0) fail("no block met the above-right exception");
   endtask
