@@ -46,10 +46,12 @@ lint:
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_results \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_write \
+	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_intra \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
-	slang --top kme_la_regs --top kme_la_results --top kme_la_intra -Weverything \
-	  -f rtl/kme_macros.f -f $(LA_LIST)
+	slang --top kme_la_regs --top kme_la_results --top kme_la_write --top kme_la_intra \
+	  -Weverything -f rtl/kme_macros.f -f $(LA_LIST)
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -152,6 +154,7 @@ elab:
 	$(ELAB_FRAC_CMD) $(FRAC_LIST)
 	$(ELAB_LA_CMD) $(LA_LIST)
 	$(ELAB_UNIT_CMD) kme_la_results -f $(LA_LIST)
+	$(ELAB_UNIT_CMD) kme_la_write -f $(LA_LIST)
 	$(ELAB_UNIT_CMD) kme_la_intra -f $(LA_LIST)
 
 synth:
