@@ -56,6 +56,8 @@ TEST_OF = {
     'frac_interp': 'unit_frac_interp_s1', 'frac_satd': 'unit_frac_satd_s1',
     'frac_lane': 'unit_frac_lane_random_s1', 'frac_bi': 'unit_frac_bi_random_s1',
     'frac_results': 'frac_results_s1',
+    'la_intra': 'unit_la_intra_random10_s1', 'la_results': 'unit_la_results_s1',
+    'la_write': 'la_write_random_10',
 }
 
 UNIT_OF = {
@@ -67,6 +69,7 @@ UNIT_OF = {
     'kme_frac_regs': 'frac_regs', 'kme_frac_input': 'frac_input', 'kme_frac_seq': 'frac_seq',
     'kme_frac_interp': 'frac_interp', 'kme_frac_satd': 'frac_satd', 'kme_frac_hadamard8': 'frac_satd',
     'kme_frac_lane': 'frac_lane', 'kme_frac_bi': 'frac_bi', 'kme_frac_results': 'frac_results',
+    'kme_la_intra': 'la_intra', 'kme_la_results': 'la_results', 'kme_la_write': 'la_write',
 }
 
 
