@@ -8,3 +8,5 @@ rtl/kme_la_results.v
 rtl/kme_la_write_low.v
 rtl/kme_la_write_map.v
 rtl/kme_la_write.v
+rtl/kme_la_intra_pred.v
+rtl/kme_la_intra.v
