@@ -15,7 +15,9 @@ cost-map entry and the summary. Its search runs the integer engine's model
 (``dv/model``) on the lowres pictures, so the search is bit-exact with the
 integer engine's rules by construction. Only the model, its self-test
 and the unit benches of the register unit, the results unit and the writer
-exist so far. The other benches and rows below are planned and have not run.
+exist so far, with the top-level testbench. The top-level rows have not run
+on the design, whose top level is not in the lookahead file list yet, and the
+other benches below are planned.
 
 Model Self-Test
 ===============
