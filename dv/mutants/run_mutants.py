@@ -79,8 +79,9 @@ def run_group(command, folder, timeout):
 
 def prove_equivalent(folder, module, timeout, whole=False):
     includes, sources = file_list('rtl/kme.f')
-    _, frac_sources = file_list('rtl/kme_frac.f')
-    sources += [path for path in frac_sources if path not in sources]
+    for extra in ('rtl/kme_frac.f', 'rtl/kme_la.f'):
+        _, more = file_list(extra)
+        sources += [path for path in more if path not in sources]
     _, macros = file_list('rtl/kme_macros.f')
     include_args = ' '.join(f'-I {os.path.abspath(path)}' for path in includes)
     sections = []

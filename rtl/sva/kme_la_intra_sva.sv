@@ -38,7 +38,8 @@ module kme_la_intra_sva (
     input logic                            block_go,
     input logic                            ctu_go,
     input logic [        `KME_WIDTH_W-1:0] walk_x0,
-    input logic [       `KME_HEIGHT_W-1:0] walk_y0
+    input logic [       `KME_HEIGHT_W-1:0] walk_y0,
+    input logic [       `KME_HEIGHT_W-1:0] y0_reg
 );
 
   // Properties that span a clock edge skip the first cycle after reset,
@@ -204,6 +205,13 @@ module kme_la_intra_sva (
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       idle |-> outstanding == 4'd0 && !cb_rd_valid && !ir_valid)
   else $error("idle with a read in flight or a result waiting");
+
+  // A tile row wholly below the picture holds no sample that a block or a
+  // below-left neighbor uses, so reading it only costs port cycles.
+  a_read_inside :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      cb_rd_valid |-> 32'(y0_reg) + 32'(cb_rd_trow) * 32'd16 < 32'(prm_low_height))
+  else $error("tile row read below the picture");
 
   a_release_quiet :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)

@@ -677,6 +677,15 @@ module tb_la_intra;
     if (above_right_exceptions == 0) fail("no block met the above-right exception");
   endtask
 
+  // Bottom CTU rows of exactly one tile row, whose next tile row lies wholly
+  // below the picture and must not be read
+  task automatic scenario_tile_bottom();
+    set_pressure(1'b1);
+    run_job(136, 80, 1'b1, PIC_MIXED, -1);
+    run_job(72, 144, 1'b0, PIC_RANDOM, -1);
+    run_job(200, 208, 1'b1, PIC_RANDOM, -1);
+  endtask
+
   // The widest lowres picture, whose last CTU reads the line buffer's last
   // word, and WL 968 from a width of 1928
   task automatic scenario_wide();
@@ -762,6 +771,7 @@ module tb_la_intra;
       "first": scenario_first();
       "edges": scenario_edges();
       "wide": scenario_wide();
+      "tile_bottom": scenario_tile_bottom();
       "flat": scenario_flat();
       "max": scenario_max();
       "random8": scenario_random(1'b0, 10);
