@@ -13,6 +13,7 @@ stays half control where the files have the lines for it.
 """
 import argparse
 import csv
+import difflib
 import os
 import re
 import subprocess
@@ -181,18 +182,38 @@ def mutate(text):
     return None
 
 
-def relocate(rows):
+def line_map(path, base):
+    """Old line number to new line number for the lines that an edit kept."""
+    try:
+        before = subprocess.run(['git', 'show', f'{base}:{path}'], capture_output=True,
+                                text=True, check=True).stdout.split('\n')
+    except subprocess.CalledProcessError:
+        return {}
+    after = open(path).read().split('\n') if os.path.exists(path) else []
+    mapping = {}
+    matcher = difflib.SequenceMatcher(None, before, after, autojunk=False)
+    for tag, old_start, old_end, new_start, _ in matcher.get_opcodes():
+        if tag == 'equal':
+            for offset in range(old_end - old_start):
+                mapping[old_start + offset + 1] = new_start + offset + 1
+    return mapping
+
+
+def relocate(rows, base):
     """Follow each row's line after edits, and retire the rows whose line is gone.
 
-    A line that moved, or that only changed its spacing, is found again by
-    its text with spacing ignored when that text occurs once in the file. A
-    line whose text no longer occurs, or occurs more than once, is gone. Its
-    row stays in the table as retired, so that its number is never reused,
+    A line that the edits since the base commit left in place is followed by
+    the line numbers of a diff against that commit. Any other line that moved,
+    or that only changed its spacing, is found again by its text with spacing
+    ignored when that text occurs once in the file. A line whose text no
+    longer occurs, or occurs more than once outside the kept lines, is gone.
+    Its row stays in the table as retired, so that its number is never reused,
     and is no longer run.
     """
     def squeeze(text):
         return ' '.join(text.split())
 
+    maps = {}
     kept = []
     for row in rows:
         if row['result'].startswith('retired'):
@@ -201,6 +222,15 @@ def relocate(rows):
         lines = [line.strip() for line in open(row['file']).read().split('\n')] \
             if os.path.exists(row['file']) else []
         index = int(row['line']) - 1
+        if row['file'] not in maps:
+            maps[row['file']] = line_map(row['file'], base)
+        number = maps[row['file']].get(int(row['line']))
+        if number is not None and lines[number - 1] == row['old']:
+            if number != int(row['line']):
+                print(f'row {row["id"]}: {row["file"]} line {row["line"]} moved to {number}')
+                row['line'] = str(number)
+            kept.append(row)
+            continue
         if index < len(lines) and lines[index] == row['old']:
             kept.append(row)
             continue
@@ -237,6 +267,8 @@ def main():
                         help='with --files, top each file up to this many live rows')
     parser.add_argument('--relocate', action='store_true',
                         help='only follow moved lines and drop rows whose line is gone')
+    parser.add_argument('--base', default='HEAD',
+                        help='with --relocate, the commit whose lines the table names')
     args = parser.parse_args()
 
     rows = []
@@ -244,7 +276,7 @@ def main():
         rows = list(csv.DictReader(open(args.table)))
     fields = ['id', 'unit', 'kind', 'file', 'line', 'old', 'new', 'test', 'result']
     if args.relocate:
-        rows = relocate(rows)
+        rows = relocate(rows, args.base)
         with open(args.table, 'w', newline='') as handle:
             writer = csv.DictWriter(handle, fieldnames=fields, lineterminator='\n')
             writer.writeheader()

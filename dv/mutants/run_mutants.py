@@ -189,7 +189,7 @@ def main():
     parser.add_argument('--build', default='build/mutants')
     parser.add_argument('--timeout', type=int, default=1800)
     parser.add_argument('--jobs', type=int, default=os.cpu_count() or 2)
-    parser.add_argument('--rows', nargs='+', help='run only these row ids')
+    parser.add_argument('--rows', nargs='+', help='run only these row ids, apart or joined by commas')
     parser.add_argument('--kind', choices=('all', 'sim', 'proof'), default='all',
                         help='run the simulated rows, the proved rows or both')
     parser.add_argument('--record', action='store_true',
@@ -201,7 +201,8 @@ def main():
     waived = {row['id'] for row in rows if row['result'].startswith(('waived', 'retired'))}
     selected = [row for row in rows if row['unit'] in live and row['id'] not in waived]
     if args.rows:
-        selected = [row for row in selected if row['id'] in args.rows]
+        wanted = {item for entry in args.rows for item in entry.split(',') if item}
+        selected = [row for row in selected if row['id'] in wanted]
     if args.kind != 'all':
         proved = ('equivalence:', 'reset-equivalence:', 'start-equivalence:')
         selected = [row for row in selected if row['test'].startswith(proved) == (args.kind == 'proof')]
