@@ -283,6 +283,7 @@ module kme_frac_input (
 
   wire                        open_next;
   wire                        room_next;
+  wire                        wq_room_next;
   wire                        tready_next;
 
   assign open_next   = ~job_stop & (job_clear | (open_reg & ~close));
@@ -307,7 +308,7 @@ module kme_frac_input (
       taken_reg     <= {TAKEN_W{1'b0}};
     end else begin
       open_reg      <= open_next;
-      tready_reg    <= tready_next;
+      tready_reg    <= tready_next & wq_room_next;
       err_valid_reg <= fail;
       flush_reg     <= trailer_flush;
 
@@ -354,9 +355,19 @@ module kme_frac_input (
   // ---------------------------------------------------------------------------
   // Write stage
   // ---------------------------------------------------------------------------
-  reg                wr_valid_reg;
-  reg  [ENTRY_W-1:0] wr_entry_reg;
+  // Two entries, because a beat can be taken in a cycle in which the memory is
+  // read, and ready only drops in the cycle after.
+  reg  [        1:0] wq_count_reg;
+  reg                wq_head_reg;
+  reg  [ENTRY_W-1:0] wq_entry0_reg;
+  reg  [ENTRY_W-1:0] wq_entry1_reg;
+  reg  [        1:0] wq_count_next;
+
   wire [ENTRY_W-1:0] beat_entry;
+  wire               wq_valid;
+  wire               wq_pop;
+  wire               wq_tail;
+  wire [ENTRY_W-1:0] wq_head_entry;
 
   assign beat_entry[E_X+:POS_W]           = beat_x[11:3];
   assign beat_entry[E_Y+:POS_W]           = beat_y[11:3];
@@ -366,19 +377,53 @@ module kme_frac_input (
   assign beat_entry[E_PMV_Y+:`KME_MV_Y_W] = beat_pmv_y;
   assign beat_entry[E_FLAGS+:`KME_FLAG_W] = s_axis_tdata[`KME_B_EARLY:`KME_B_CAP];
 
-  // The entry is guarded by the valid bit, so it has no reset.
+  always @(*) begin
+    wq_count_next = wq_count_reg;
+    if (push & ~wq_pop) begin
+      wq_count_next = wq_count_reg + 1'b1;
+    end else if (wq_pop & ~push) begin
+      wq_count_next = wq_count_reg - 1'b1;
+    end
+    if (job_clear) begin
+      wq_count_next = 2'd0;
+    end
+  end
+
+  assign wq_valid      = wq_count_reg != 2'd0;
+  assign wq_tail       = wq_head_reg ^ wq_count_reg[0];
+  assign wq_head_entry = wq_head_reg ? wq_entry1_reg : wq_entry0_reg;
+  assign wq_room_next  = wq_count_next != 2'd2;
+
   always @(posedge clk) begin
-    if (push) begin
-      wr_entry_reg <= beat_entry;
+    if (!rst_n) begin
+      wq_count_reg <= 2'd0;
+      wq_head_reg  <= 1'b0;
+    end else begin
+      wq_count_reg <= wq_count_next;
+      if (job_clear) begin
+        wq_head_reg <= 1'b0;
+      end else if (wq_pop) begin
+        wq_head_reg <= ~wq_head_reg;
+      end
+    end
+  end
+
+  // Write entries are guarded by the count, so they have no reset.
+  always @(posedge clk) begin
+    if (push & ~wq_tail) begin
+      wq_entry0_reg <= beat_entry;
+    end
+    if (push & wq_tail) begin
+      wq_entry1_reg <= beat_entry;
     end
   end
 
   // ---------------------------------------------------------------------------
   // FIFO memory
   // ---------------------------------------------------------------------------
-  // Writes take every cycle that they need, so a burst is taken at one beat
-  // per cycle. Reads use the cycles without a write. A record that finds the
-  // memory empty goes straight to the prefetch stage.
+  // Reads come first whenever the prefetch stage has room, so the sequencer is
+  // never held up behind a burst. Writes take the other cycles, and an entry
+  // that finds the memory empty goes straight to the prefetch stage.
   reg  [LEVEL_W-1:0] ram_count_reg;
   reg  [ ADDR_W-1:0] wr_ptr_reg;
   reg  [ ADDR_W-1:0] rd_ptr_reg;
@@ -403,11 +448,11 @@ module kme_frac_input (
   wire [        2:0] pf_claimed;
 
   assign pf_claimed = {1'b0, pf_count_reg} + {2'b00, rd_pend_reg};
-  assign bypass = wr_valid_reg & (ram_count_reg == {LEVEL_W{1'b0}}) & ~rd_pend_reg &
+  assign ram_re = (ram_count_reg != {LEVEL_W{1'b0}}) & (pf_claimed < {1'b0, PF_FULL}) & ~job_clear;
+  assign bypass = wq_valid & (ram_count_reg == {LEVEL_W{1'b0}}) & ~rd_pend_reg &
       (pf_count_reg != PF_FULL);
-  assign ram_we = wr_valid_reg & ~bypass & ~job_clear;
-  assign ram_re = ~wr_valid_reg & (ram_count_reg != {LEVEL_W{1'b0}}) &
-      (pf_claimed < {1'b0, PF_FULL}) & ~job_clear;
+  assign ram_we = wq_valid & ~bypass & ~ram_re & ~job_clear;
+  assign wq_pop = (bypass | ram_we) & ~job_clear;
 
   kme_ram_sp #(
       .DEPTH (DEPTH),
@@ -418,19 +463,18 @@ module kme_frac_input (
       .ce   (ram_we | ram_re),
       .we   (ram_we),
       .addr (ram_we ? wr_ptr_reg : rd_ptr_reg),
-      .wdata({{(RAM_W - ENTRY_W) {1'b0}}, wr_entry_reg}),
+      .wdata({{(RAM_W - ENTRY_W) {1'b0}}, wq_head_entry}),
       .rdata(ram_word)
   );
 
   // Prefetch stage of two entries
   assign pf_push       = (bypass | rd_pend_reg) & ~job_clear;
-  assign pf_in         = rd_pend_reg ? ram_word[ENTRY_W-1:0] : wr_entry_reg;
+  assign pf_in         = rd_pend_reg ? ram_word[ENTRY_W-1:0] : wq_head_entry;
   assign pf_tail       = pf_head_reg ^ pf_count_reg[0];
   assign pf_head_entry = pf_head_reg ? pf_entry1_reg : pf_entry0_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr_valid_reg  <= 1'b0;
       ram_count_reg <= {LEVEL_W{1'b0}};
       wr_ptr_reg    <= {ADDR_W{1'b0}};
       rd_ptr_reg    <= {ADDR_W{1'b0}};
@@ -438,7 +482,6 @@ module kme_frac_input (
       pf_count_reg  <= 2'd0;
       pf_head_reg   <= 1'b0;
     end else if (job_clear) begin
-      wr_valid_reg  <= 1'b0;
       ram_count_reg <= {LEVEL_W{1'b0}};
       wr_ptr_reg    <= {ADDR_W{1'b0}};
       rd_ptr_reg    <= {ADDR_W{1'b0}};
@@ -446,8 +489,7 @@ module kme_frac_input (
       pf_count_reg  <= 2'd0;
       pf_head_reg   <= 1'b0;
     end else begin
-      wr_valid_reg <= push;
-      rd_pend_reg  <= ram_re;
+      rd_pend_reg <= ram_re;
       if (ram_we) begin
         wr_ptr_reg <= wr_ptr_reg + 1'b1;
       end

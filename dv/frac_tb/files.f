@@ -3,6 +3,7 @@
 +incdir+dv/frac_model
 +incdir+dv/tb
 -f rtl/kme_frac_sim.f
+dv/formal/frac_input_wait/frac_input_wait_sva.sv
 dv/formal/frac_seq_records/frac_seq_records_sva.sv
 dv/formal/frac_bi_pair/frac_bi_pair_sva.sv
 dv/formal/frac_window/frac_window_sva.sv

@@ -84,6 +84,7 @@ rtl/sva/kme_frac_bi_sva.sv
 rtl/sva/kme_frac_results_sva.sv
 rtl/sva/kme_frac_top_sva.sv
 rtl/sva/kme_frac_bound_sva.sv
+dv/formal/frac_input_wait/frac_input_wait_sva.sv
 dv/formal/frac_seq_records/frac_seq_records_sva.sv
 dv/formal/frac_bi_pair/frac_bi_pair_sva.sv
 dv/formal/frac_window/frac_window_sva.sv

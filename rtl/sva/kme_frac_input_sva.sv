@@ -38,7 +38,7 @@ module kme_frac_input_sva (
     input wire                        ram_we,
     input wire                        ram_re,
     input wire                        rd_pend_reg,
-    input wire                        wr_valid_reg,
+    input wire [                 1:0] wq_count_reg,
     input wire [                 1:0] pf_count_reg,
     input wire                        pf_push,
     input wire                        pf_pop,
@@ -73,7 +73,7 @@ module kme_frac_input_sva (
   assign take = s_axis_tvalid && s_axis_tready;
   assign take_own = take && s_axis_tdata[`KME_B_TAG] == prm_in_tag;
   assign own_trailer = take_own && s_axis_tdata[`KME_B_TYPE] == `KME_TYPE_TRAILER;
-  assign held        = 9'(wr_valid_reg) + 9'(ram_count_reg) + 9'(rd_pend_reg) + 9'(pf_count_reg) +
+  assign held        = 9'(wq_count_reg) + 9'(ram_count_reg) + 9'(rd_pend_reg) + 9'(pf_count_reg) +
       (blk_valid ? (prm_two_ref ? 9'd2 : 9'd1) : 9'(blk_half_reg));
 
   always_ff @(posedge clk) begin
@@ -144,6 +144,18 @@ module kme_frac_input_sva (
 
   a_ram_one_port :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) !(ram_we && ram_re));
+
+  a_wq_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) wq_count_reg <= 2'd2);
+
+  a_wq_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      s_axis_tready |-> wq_count_reg < 2'd2);
+
+  // Reads come before writes, so the prefetch stage refills during a burst
+  a_read_first :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      ram_count_reg != 0 && 2'(pf_count_reg + 2'(rd_pend_reg)) < 2'd2 && !job_clear |-> ram_re);
 
   a_pf_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)

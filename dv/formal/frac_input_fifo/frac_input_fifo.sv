@@ -63,10 +63,11 @@ module fv_frac_input_fifo (
   wire              ram_we = u_input.ram_we;
   wire              ram_re = u_input.ram_re;
   wire [    AW-1:0] ram_addr = u_input.ram_we ? u_input.wr_ptr_reg : u_input.rd_ptr_reg;
-  wire [ENTRY_W-1:0] ram_wdata = u_input.wr_entry_reg;
+  wire [ENTRY_W-1:0] ram_wdata = u_input.wq_head_entry;
   wire [ENTRY_W-1:0] ram_rdata = u_input.ram_word[ENTRY_W-1:0];
 
-  wire              wr_valid = u_input.wr_valid_reg;
+  wire [       1:0] wq_count = u_input.wq_count_reg;
+  wire              wq_head = u_input.wq_head_reg;
   wire [    AW:0]   ram_count = u_input.ram_count_reg;
   wire [    AW-1:0] wr_ptr = u_input.wr_ptr_reg;
   wire [    AW-1:0] rd_ptr = u_input.rd_ptr_reg;
@@ -111,31 +112,7 @@ module fv_frac_input_fifo (
   reg  [NW-1:0] pushed_reg;
   reg  [NW-1:0] out_reg;
 
-  // ---------------------------------------------------------------------------
-  // Shadow of the RAM word that holds the followed record
-  // ---------------------------------------------------------------------------
-  reg               shadow_valid_reg;
-  reg  [    AW-1:0] shadow_addr_reg;
-  reg  [ENTRY_W-1:0] shadow_data_reg;
-  reg               read_hit_reg;
-  reg               wr_track_reg;
-
-  wire              track_push = push && pushed_reg == track;
-
-  always @(posedge clk) begin
-    if (ram_ce && ram_we && wr_track_reg) begin
-      shadow_valid_reg <= 1'b1;
-      shadow_addr_reg  <= ram_addr;
-      shadow_data_reg  <= ram_wdata;
-    end else if (ram_ce && ram_we && ram_addr == shadow_addr_reg) begin
-      shadow_valid_reg <= 1'b0;
-    end
-    read_hit_reg <= ram_ce && !ram_we && shadow_valid_reg && ram_addr == shadow_addr_reg;
-    wr_track_reg <= !clear && track_push;
-  end
-
-  // The word read back is the word written, one cycle after the read
-  m_ram_read: assume property (@(posedge clk) !read_hit_reg || ram_rdata == shadow_data_reg);
+  wire          track_push = push && pushed_reg == track;
 
   // ---------------------------------------------------------------------------
   // Counts and the followed record
@@ -245,12 +222,12 @@ module fv_frac_input_fifo (
   wire [NW-1:0] pf_n = pf_count;
   wire [NW-1:0] rd_n = rd_pend;
   wire [NW-1:0] ram_n = ram_count;
-  wire [NW-1:0] wr_n = wr_valid;
+  wire [NW-1:0] wq_n = wq_count;
   wire [NW-1:0] occ_n = occ;
 
   a_counts: assert property (@(posedge clk)
-      !check || (held == occ_n && held == blk_count + pf_n + rd_n + ram_n + wr_n
-          && ram_count <= DEPTH && pf_count <= 2'd2 && pf_n + rd_n <= 8'd2
+      !check || (held == occ_n && held == blk_count + pf_n + rd_n + ram_n + wq_n
+          && ram_count <= DEPTH && pf_count <= 2'd2 && pf_n + rd_n <= 8'd2 && wq_count <= 2'd2
           && wr_ptr == rd_ptr + ram_count[AW-1:0]
           && (prm_two_ref || !blk_half) && !(u_input.blk_valid_reg && blk_half)));
 
@@ -268,15 +245,18 @@ module fv_frac_input_fifo (
   wire [NW-1:0] pf_offset = track_offset - blk_count;
   wire [NW-1:0] rd_offset = pf_offset - pf_n;
   wire [NW-1:0] ram_offset = rd_offset - rd_n;
-  wire [NW-1:0] wr_offset = ram_offset - ram_n;
+  wire [NW-1:0] wq_offset = ram_offset - ram_n;
   wire          in_blk = track_held && track_offset < blk_count;
   wire          in_pf = track_held && !in_blk && pf_offset < pf_n;
   wire          in_rd = track_held && !in_blk && !in_pf && rd_offset < rd_n;
   wire          in_ram = track_held && !in_blk && !in_pf && !in_rd && ram_offset < ram_n;
-  wire          in_wr = track_held && !in_blk && !in_pf && !in_rd && !in_ram;
+  wire          in_wq = track_held && !in_blk && !in_pf && !in_rd && !in_ram;
   wire          pf_slot = pf_head ^ pf_offset[0];
   wire [ENTRY_W-1:0] pf_entry = pf_slot ? u_input.pf_entry1_reg : u_input.pf_entry0_reg;
   wire [    AW-1:0] ram_slot = rd_ptr + ram_offset[AW-1:0];
+  wire              wq_slot = wq_head ^ wq_offset[0];
+  wire [ENTRY_W-1:0] wq_entry = wq_slot ? u_input.wq_entry1_reg : u_input.wq_entry0_reg;
+  wire              track_write = in_wq && wq_offset == 8'd0 && ram_we;
 
   wire block_low_match = {u_input.blk_x_reg, u_input.blk_y_reg} == {track_x_reg[11:3], track_y_reg[11:3]}
       && u_input.blk_mv_x_reg[MXW-1:0] == track_mv_x_reg && u_input.blk_mv_y_reg[MYW-1:0] == track_mv_y_reg
@@ -288,6 +268,28 @@ module fv_frac_input_fifo (
       && u_input.blk_pmv_x_reg[2*MXW-1:MXW] == track_pmv_x_reg
       && u_input.blk_pmv_y_reg[2*MYW-1:MYW] == track_pmv_y_reg
       && u_input.blk_flags_reg[2*FW-1:FW] == track_flags_reg;
+
+  // ---------------------------------------------------------------------------
+  // Shadow of the RAM word that holds the followed record
+  // ---------------------------------------------------------------------------
+  reg               shadow_valid_reg;
+  reg  [    AW-1:0] shadow_addr_reg;
+  reg  [ENTRY_W-1:0] shadow_data_reg;
+  reg               read_hit_reg;
+
+  always @(posedge clk) begin
+    if (!clear && track_write) begin
+      shadow_valid_reg <= 1'b1;
+      shadow_addr_reg  <= ram_addr;
+      shadow_data_reg  <= ram_wdata;
+    end else if (ram_ce && ram_we && ram_addr == shadow_addr_reg) begin
+      shadow_valid_reg <= 1'b0;
+    end
+    read_hit_reg <= ram_ce && !ram_we && shadow_valid_reg && ram_addr == shadow_addr_reg;
+  end
+
+  // The word read back is the word written, one cycle after the read
+  m_ram_read: assume property (@(posedge clk) !read_hit_reg || ram_rdata == shadow_data_reg);
 
   a_track_block: assert property (@(posedge clk)
       !check || !in_blk || (track_offset == 8'd0 ? block_low_match : block_high_match));
@@ -301,7 +303,7 @@ module fv_frac_input_fifo (
       !check || !in_ram || (shadow_valid_reg && shadow_addr_reg == ram_slot && shadow_data_reg == track_entry));
 
   a_track_write: assert property (@(posedge clk)
-      !check || !in_wr || (wr_track_reg && u_input.wr_entry_reg == track_entry));
+      !check || !in_wq || (wq_offset < wq_n && wq_entry == track_entry));
 
   a_open_running: assert property (@(posedge clk)
       !armed_reg || ((!u_input.open_reg || running_reg) && (!u_input.tready_reg || u_input.open_reg)));
@@ -312,8 +314,6 @@ module fv_frac_input_fifo (
 
   a_track_grid: assert property (@(posedge clk)
       !check || !track_held || (track_x_reg[2:0] == 3'd0 && track_y_reg[2:0] == 3'd0));
-
-  a_track_gone: assert property (@(posedge clk) !check || track_held || !wr_track_reg);
 
   // ---------------------------------------------------------------------------
   // Reachability

@@ -17,7 +17,8 @@ module tb_frac_input;
     return low + int'($urandom_range(unsigned'(high - low), 32'd0));
   endfunction
   localparam int DEPTH = 128;
-  localparam int STALL_LIMIT = 12;
+  localparam int STALL_LIMIT = 5;
+  localparam int HOLD_LIMIT = 4;
 
   // Check codes of the interface document
   localparam int C_NONE = 0;
@@ -295,6 +296,9 @@ module tb_frac_input;
   logic   [31:0] m_index;
   rec_t          m_fifo          [$];
   int            stall_cycles;
+  int            hold_cycles;
+  int            max_hold;
+  int            max_stall;
 
   // Outcome seen by the tests
   int            err_count;
@@ -305,7 +309,6 @@ module tb_frac_input;
   int            block_count;
   int            take_count;
   int            max_held;
-  longint        last_take_cycle;
 
   initial begin
     m_next = '0;
@@ -318,6 +321,9 @@ module tb_frac_input;
     m_code = '0;
     m_index = '0;
     stall_cycles = '0;
+    hold_cycles = '0;
+    max_hold = '0;
+    max_stall = '0;
     err_count = '0;
     last_code = '0;
     last_index = '0;
@@ -326,7 +332,6 @@ module tb_frac_input;
     block_count = '0;
     take_count = '0;
     max_held = '0;
-    last_take_cycle = '0;
     blk_ready = 1'b0;
   end
 
@@ -392,6 +397,7 @@ module tb_frac_input;
     m_taken       = 0;
     m_fifo.delete();
     stall_cycles = 0;
+    hold_cycles = 0;
   endfunction
 
   always @(posedge clk) monitor_edge();
@@ -408,16 +414,26 @@ module tb_frac_input;
       model_reset();
     end else begin
 
-      // Outputs against the model state before this edge
-      if (s_axis_tready !== (m_open && !job_stop && !job_clear && m_fifo.size() < DEPTH)) begin
+      // Outputs against the model state before this edge. Ready may also drop
+      // while the memory is read, for a few cycles at most.
+      if (s_axis_tready && !(m_open && !job_stop && !job_clear && m_fifo.size() < DEPTH)) begin
         fail($sformatf(
-             "tready %b, expected open %0d stop %0d clear %0d held %0d",
-             s_axis_tready,
+             "tready 1, expected open %0d stop %0d clear %0d held %0d",
              m_open,
              job_stop,
              job_clear,
              m_fifo.size()
              ));
+      end
+      if (!s_axis_tready && m_open && !job_stop && !job_clear && m_fifo.size() < DEPTH) begin
+        hold_cycles++;
+        if (hold_cycles > max_hold) max_hold = hold_cycles;
+        if (hold_cycles > HOLD_LIMIT) begin
+          fail($sformatf("tready low for %0d cycles with %0d records held", hold_cycles,
+                         m_fifo.size()));
+        end
+      end else begin
+        hold_cycles = 0;
       end
       if (dropped !== m_dropped) fail($sformatf("dropped %0d, expected %0d", dropped, m_dropped));
       if (in_done !== m_done) fail($sformatf("in_done %b, expected %b", in_done, m_done));
@@ -495,7 +511,6 @@ module tb_frac_input;
         b.data = s_axis_tdata;
         b.last = s_axis_tlast;
         take_count++;
-        last_take_cycle = cycle;
         if (!m_open) fail("beat taken while the input is closed");
         if (b.data[31:16] != m_job.tag) begin
           m_dropped++;
@@ -534,8 +549,9 @@ module tb_frac_input;
       if (m_fifo.size() > max_held) max_held = m_fifo.size();
 
       // Blocks reach the output soon once their records are held
-      if (m_fifo.size() >= per_block && !blk_valid && cycle - last_take_cycle > 1) begin
+      if (m_fifo.size() >= per_block && !blk_valid) begin
         stall_cycles++;
+        if (stall_cycles > max_stall) max_stall = stall_cycles;
         if (stall_cycles == STALL_LIMIT) fail("a held block does not reach the block register");
       end else begin
         stall_cycles = 0;
@@ -1320,6 +1336,7 @@ module tb_frac_input;
     idle_cycles(5);
     $display("%0d beats, %0d blocks, %0d done, %0d failed, %0d flushed, most held %0d", take_count,
              block_count, done_count, err_count, flush_count, max_held);
+    $display("FIGURE input_hold %0d cycles, block_wait %0d cycles", max_hold, max_stall);
     finish_test();
   end
 
