@@ -529,14 +529,16 @@ after them come from building and verifying the block.
        an input burst longer than the prefetch stage the sequencer can wait
        for a block whose records are in the memory.
      - Low
-     - Not changed. At 8x8 with two references and records back to back the
-       FIFO stays full and the sequencer never waits on the input, and in the
-       system bench it never waited either. Bursts of 128 beats into an
-       empty FIFO make it wait for 33 cycles in a job of 240 CTUs.
+     - Changed. The memory is now read ahead of writes whenever the
+       prefetch stage has room, and a two-entry write stage holds the beats
+       taken meanwhile. A held block reaches the block register within 3
+       cycles, which a proof shows, and the sequencer never waits on the
+       input, with records back to back or in bursts.
      - frac_perf_b8_input_wait (2,986 cycles per CTU against 10,880, no
-       waiting cycle), sys_exact_hd_b8_two_8 (no waiting cycle), and
-       frac_burst_b8_input_wait (33 waiting cycles, listed as a known
-       issue).
+       waiting cycle), frac_burst_b8_input_wait (bursts of 128 beats after
+       pauses of 3,000 cycles, 3,213 cycles per CTU, no waiting cycle),
+       sys_exact_hd_b8_two_8 (no waiting cycle) and the frac_input_wait
+       proof.
 
 Lookahead Engine
 ================

@@ -189,15 +189,15 @@ Record Input
 
 ``kme_frac_input`` opens at ``job_clear`` and closes under ``job_stop``, after
 a failure and after a trailer. While open, ``s_axis_tready`` is high when the
-FIFO has room for one more record. It walks the expected sequence of records
-and checks each beat with the job's tag. Records that pass go into a FIFO of
-``KME_FRAC_IN_DEPTH`` entries on a ``kme_ram_sp`` macro, and the unit gathers
-the records of one block into its block output register (``blk_*``),
-reference 1 in the upper half, which is zero with one reference.
-``in_done`` is set when the done trailer passes its checks and stays set until
-``job_clear``. ``in_err_valid`` pulses once with the code and beat index of the
-first failure, and ``in_err_code`` holds the code until ``job_clear``.
-``in_flush`` pulses for a flushed trailer.
+FIFO has room for one more record and its write stage is not full. It walks
+the expected sequence of records and checks each beat with the job's tag.
+Records that pass go into a FIFO of ``KME_FRAC_IN_DEPTH`` entries on a
+``kme_ram_sp`` macro, and the unit gathers the records of one block into its
+block output register (``blk_*``), reference 1 in the upper half, which is
+zero with one reference. ``in_done`` is set when the done trailer passes its
+checks and stays set until ``job_clear``. ``in_err_valid`` pulses once with
+the code and beat index of the first failure, and ``in_err_code`` holds the
+code until ``job_clear``. ``in_flush`` pulses for a flushed trailer.
 
 Job Control
 ===========
@@ -317,30 +317,40 @@ step is a 13-bit addition and comparison on registered values.
 ``s_axis_tready`` is a register, gated by ``job_stop``, ``job_clear`` and the
 reset. It is low in the ``job_clear`` cycle, because the clear would drop a
 beat taken then, so a beat offered in that cycle stays on the stream and the
-new job takes it in the next cycle. It is set in the cycle after
-``job_clear`` and cleared in the cycle after a failing beat or a trailer with
-the job's tag. It is also cleared when the
-occupancy, which counts every record taken and not yet handed to the
-sequencer, reaches ``KME_FRAC_IN_DEPTH``. It never depends on the TVALID or
-TDATA of its own cycle, so a withdrawn beat has no effect. The beat index of
-a failure equals the number of records taken, because every earlier beat with
+new job takes it in the next cycle. It is set in the cycle after ``job_clear``
+and cleared in the cycle after a failing beat or a trailer with the job's tag.
+It is also cleared when the occupancy, which counts every record taken and not
+yet handed to the sequencer, reaches ``KME_FRAC_IN_DEPTH``, and while both
+entries of the write stage are full. It never depends on the TVALID or TDATA
+of its own cycle, so a withdrawn beat has no effect. The beat index of a
+failure equals the number of records taken, because every earlier beat with
 the job's tag passed.
 
 A passing record is packed into a 50-bit entry (block position in 8-sample
-units, vectors, predictors and flags) and is written to a 128x64
-``kme_ram_sp`` in the cycle after it is taken. Writes have priority over
-reads, so a burst is taken at one beat per cycle. The memory is read only in
-cycles without a write, into a two-entry prefetch stage of flops, and a record
-that finds the memory empty goes straight to that stage. The block register
-loads one record per cycle from the prefetch stage, reference 0 into the low
-halves and reference 1 into the high halves, and raises ``blk_valid`` once
-every reference of the block is present. In an input burst longer than the
-prefetch stage and the block register, the next blocks wait for an idle input
-cycle, at worst about 128 cycles once when the FIFO fills and stops the input.
-With records back to back at 8x8 and two references the FIFO stays full and
-the sequencer never waits on the input, and bursts of 128 beats into an empty
-FIFO after pauses of 3,000 cycles make it wait for 33 cycles in a job of 240
-CTUs (make test-frac, rows frac_perf_b8_input_wait and
+units, vectors, predictors and flags) and enters a write stage of two entries
+in the cycle after it is taken. The FIFO memory is a 128x64 ``kme_ram_sp``
+that serves one access a cycle, and reads have priority. The memory is read
+in every cycle in which it holds a record and the two-entry prefetch stage of
+flops has room for one more, a read in flight included. Writes take the other
+cycles, and an entry that finds the memory empty with no read in flight goes
+straight from the write stage to the prefetch stage. A beat taken in a cycle
+in which the memory is read waits in the second entry of the write stage,
+and ready drops in the next cycle while both entries are full. The input
+therefore loses at most one beat for each record read, and takes beats at one
+per cycle while the memory is empty. The occupancy limit still applies to
+every record from its take until the sequencer takes its block, so the
+integer engine sees a FIFO of ``KME_FRAC_IN_DEPTH`` records.
+
+The block register loads one record per cycle from the prefetch stage,
+reference 0 into the low halves and reference 1 into the high halves, and
+raises ``blk_valid`` once every reference of the block is present. While the
+block register is empty and every record of the next block has been taken,
+``blk_valid`` rises within 3 cycles, whatever the input stream does. This is
+the input's share of the completion bound, proved by frac_input_wait
+(``make formal``) and asserted in the unit, top-level and system benches. With
+records back to back at 8x8 and two references, and with bursts of 128 beats
+into an empty FIFO after pauses of 3,000 cycles, the sequencer never waits on
+the input (make test-frac, rows frac_perf_b8_input_wait and
 frac_burst_b8_input_wait).
 ``job_clear`` empties the write stage, the memory pointers, the prefetch
 stage, the block register and the occupancy.
@@ -451,11 +461,14 @@ Input        The input stream transfers a beat                         FIFO dept
 ===========  ========================================================  =================
 
 The output room returns as records leave, so its stalls end with those of the
-output. The input FIFO gives writes priority over reads, so every cycle with
-an input transfer is counted. Such a run of transfers ends at the latest when
-the FIFO is full and the input stops. A CTU opens once the fetch engine has loaded
-its current slot and window stripes, which depends on the memory's latency,
-hence the larger limit.
+output. The input FIFO reads its memory ahead of writes, so an input transfer
+does not hold back a block whose records are all in the FIFO, which reaches
+the block register within 3 cycles (see Record Input Structure). The checker
+still counts every cycle with an input transfer as a stall, which only loosens
+the bound. Such a run of transfers ends at the latest when the FIFO is full
+and the input stops. A CTU opens once the fetch engine has loaded its current
+slot and window stripes, which depends on the memory's latency, hence the
+larger limit.
 
 The checker ``rtl/sva/kme_frac_bound_sva.sv`` is bound to ``kme_frac_top`` in
 the top-level and system benches. It asserts the bound for every block and
@@ -469,32 +482,31 @@ Synthesis
 
 ``make synth-frac`` synthesizes ``kme_frac_top`` at the slow corner of ASAP7
 with the SRAM macros, against the 3.0 ns clock and the port delays of
-``syn/kme.sdc``. The netlist has 545,477 cells, 62,226 registers and an area
-of 195,903 um2, and it meets the clock by 17 ps by the layout estimate and
+``syn/kme.sdc``. The netlist has 547,789 cells, 62,279 registers and an area
+of 196,074 um2, and it meets the clock by 112 ps by the layout estimate and
 with no failing path before buffering. The two interpolators take most of the
 cells. The ten worst paths of the estimate are listed below.
 
 =====  ======  ======  ===================================================  ===================================================
 Slack  Cells   Fanout  Start                                                End
 =====  ======  ======  ===================================================  ===================================================
-17     36      70      g_lane[1].u_lane.u_interp.copy_y_s2_reg              g_lane[1].u_lane.u_interp.int_reg[201]
-17     36      70      g_lane[1].u_lane.u_interp.copy_y_s2_reg              g_lane[1].u_lane.u_interp.int_reg[881]
-17     38      101     g_lane[1].u_lane.u_interp.copy_y_s2_reg              g_lane[1].u_lane.u_interp.int_reg[202]
-18     38      101     g_lane[1].u_lane.u_interp.copy_y_s2_reg              g_lane[1].u_lane.u_interp.int_reg[882]
-789    13      38      u_fetch.u_rd.beat_id_reg[2]                          m_axi_rready
-1306   2       1       u_regs.irq_reg                                       irq
-1455   3       16      u_regs.w_held_reg                                    s_axil_wready
-1510   2       22      u_job_ctrl.clear_reg                                 s_axis_tready
-1663   16      15      s_axil_awaddr[2]                                     u_regs.cost_reg[487]
-1664   16      15      s_axil_awaddr[2]                                     u_regs.cost_reg[483]
+112    38      228     g_lane[0].u_lane.u_interp.half_x_s1_reg              g_lane[0].u_lane.u_interp.inter_reg[127]
+114    40      158     g_lane[0].u_lane.u_interp.half_x_s1_reg              g_lane[0].u_lane.u_interp.inter_reg[1759]
+119    37      228     g_lane[0].u_lane.u_interp.half_x_s1_reg              g_lane[0].u_lane.u_interp.inter_reg[15]
+121    32      319     g_lane[1].u_lane.u_interp.half_x_s1_reg              g_lane[1].u_lane.u_interp.inter_reg[1454]
+827    12      61      u_fetch.u_rd.beat_id_reg[3]                          m_axi_rready
+1305   2       1       u_regs.irq_reg                                       irq
+1472   2       25      u_job_ctrl.clear_reg                                 s_axis_tready
+1480   3       16      u_regs.w_held_reg                                    s_axil_wready
+1680   13      26      s_axil_araddr[5]                                     u_regs.r_data_reg[1]
+1690   13      26      s_axil_araddr[5]                                     u_regs.r_data_reg[5]
 =====  ======  ======  ===================================================  ===================================================
 
 Slack is in picoseconds. No path misses the clock, so none was pipelined
-further. The four tight paths run from the vertical filter's phase decode
-register, whose fanout of about 100 the layout would buffer, through the
-carry-save tree of the vertical filter into the intermediate prediction.
-Replicating that register per column group is the first step if the layout
-misses there.
+further. The four tight paths run from the horizontal filter's half-phase
+register, whose fanout of 150 to 320 the layout would buffer, through the
+horizontal filter into the intermediate rows. Replicating that register per
+column group is the first step if the layout misses there.
 
 Layout
 ======

@@ -48,7 +48,13 @@ unit_frac_input       dv/unit/frac_input               Random record streams for
                                                        record offered in exactly the job_clear cycle
                                                        with the input open and closed, and in the
                                                        first cycle after reset, which must stay on the
-                                                       stream and then be taken by the new job
+                                                       stream and then be taken by the new job.
+                                                       TREADY must equal the model's room rule, except
+                                                       that it may drop for up to 4 cycles in a row
+                                                       while the memory is read, a burst of 100 into an
+                                                       empty FIFO must take at most 101 cycles, and a
+                                                       held block must reach the block register within
+                                                       4 cycles of its last record's beat
 unit_frac_seq         dv/unit/frac_seq                 Slot sequence against an independent computation
                                                        (candidates, skips, clamped origins, selects,
                                                        bases, row masks, tile counts, FEDGE, record
@@ -132,8 +138,6 @@ and records lie in the input FIFO's memory. The rows
 frac_perf_b8_input_wait (records back to back) and frac_burst_b8_input_wait
 (bursts of 128 beats after pauses of 3,000 cycles) print that count with
 the cycles per CTU at 8x8 with two references and fail on any waiting cycle.
-The burst row is a listed known issue, because the sequencer then waits for
-33 cycles in the job.
 
 Every record is compared with the model field by field, and independently
 its SATD is recomputed at the reported vector, its cost from the SATD and the
@@ -177,7 +181,7 @@ the reset and the next ``job_clear``.
 Formal Proofs
 =============
 
-``make formal`` runs five proofs of this block beside the integer engine's
+``make formal`` runs six proofs of this block beside the integer engine's
 with SymbiYosys and bitwuzla. Each is proved by k-induction at full size, each
 has a cover task that must reach its main event, and each has a planted fault
 (its folder's ``fault.txt``), applied to a copy of the RTL, that its proof
@@ -197,6 +201,10 @@ Proof             Unit               Property                                   
 frac_input_fifo   kme_frac_input     Records that pass their checks reach the block       unit_frac_input
                                      register in order, none lost or duplicated, at
                                      most 128 held, TREADY low outside a running job
+frac_input_wait   kme_frac_input     While every record of the next block is held and     unit_frac_input,
+                                     the block register is empty, it stays empty for at   frac_top, sys_top
+                                     most 3 cycles in a row, whatever the input stream
+                                     and the sequencer do
 frac_seq_records  kme_frac_seq       Each block taken gives, in order, the uni record of  unit_frac_seq,
                                      reference 0, that of reference 1 and the bi record   frac_top, sys_top
                                      (the last two with two references only), each with
@@ -238,6 +246,8 @@ Proof             Depth  Induction  Cover  Planted fault (found by)             
 ================  =====  =========  =====  ==========================================  ========================
 frac_input_fifo   12     3          16     A record bypasses the RAM while an older     24 s, 9 s, 22 s
                                            one is still read from it (a_counts)
+frac_input_wait   20     6          20     Reads wait for cycles without a write        5 s, 5 s, 6 s
+                                           (a_latency)
 frac_seq_records  32     4          40     The block under issue takes its position     56 s, 170 s, 5 s
                                            from the input port, not from the staged
                                            block (a_issue_block)
@@ -414,8 +424,7 @@ integer engine's withdrawn beats and tags.
 
 The hits below were read by the report script from the ``COVER`` lines of
 the simulator's logs of every passing row of ``dv/tests/frac_top.list``, each
-run once on its seed (make test-frac). The log of the listed known issue
-frac_burst_b8_input_wait was left out. Record bins
+run once on its seed (make test-frac). Record bins
 count uni or bi records, tie bins count ties with the winner, trailer bins
 count trailers, code bins count input failures and pressure bins count output
 beats. The bins and their hits are listed below.
@@ -424,10 +433,10 @@ beats. The bins and their hits are listed below.
 Covergroup        Bin                                            Hits  State
 ================  =======================================  ==========  =======
 cg_frac_after     cp_position.waiting                               9  hit
-cg_frac_bi        cp_outcome.above                              58009  hit
-cg_frac_bi        cp_outcome.below                               4593  hit
-cg_frac_bi        cp_outcome.between                             3634  hit
-cg_frac_bi        cp_outcome.equal                                116  hit
+cg_frac_bi        cp_outcome.above                              72607  hit
+cg_frac_bi        cp_outcome.below                               5031  hit
+cg_frac_bi        cp_outcome.between                             3957  hit
+cg_frac_bi        cp_outcome.equal                                117  hit
 cg_frac_clamp     cp_edge.bottom                                  325  hit
 cg_frac_clamp     cp_edge.left                                    284  hit
 cg_frac_clamp     cp_edge.right                                   295  hit
@@ -457,58 +466,58 @@ cg_frac_corner    cp_corner.left_down                              78  hit
 cg_frac_corner    cp_corner.left_up                                79  hit
 cg_frac_corner    cp_corner.right_down                             78  hit
 cg_frac_corner    cp_corner.right_up                               79  hit
-cg_frac_phase     cp_fx.h0                                     118731  hit
-cg_frac_phase     cp_fx.h1                                       4286  hit
-cg_frac_phase     cp_fx.h2                                       7300  hit
-cg_frac_phase     cp_fx.h3                                       4261  hit
-cg_frac_phase     cp_fy.v0                                     120260  hit
-cg_frac_phase     cp_fy.v1                                       3936  hit
-cg_frac_phase     cp_fy.v2                                       6949  hit
-cg_frac_phase     cp_fy.v3                                       3433  hit
-cg_frac_phase     cp_lane.ref0                                  68226  hit
-cg_frac_phase     cp_lane.ref1                                  66352  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v0                   58720  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v1                     246  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v2                     490  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v3                     233  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v0                     395  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v1                     798  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v2                     584  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v3                     630  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v0                     701  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v1                     501  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v2                    2183  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v3                     479  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v0                     593  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v1                     629  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v2                     520  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v3                     524  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v0                   58384  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v1                     174  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v2                     350  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v3                     134  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v0                     414  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v1                     514  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v2                     502  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v3                     449  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v0                     683  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v1                     425  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v2                    1839  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v3                     489  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v0                     370  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v1                     649  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v2                     481  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v3                     495  hit
+cg_frac_phase     cp_fx.h0                                     148251  hit
+cg_frac_phase     cp_fx.h1                                       4511  hit
+cg_frac_phase     cp_fx.h2                                       7880  hit
+cg_frac_phase     cp_fx.h3                                       4656  hit
+cg_frac_phase     cp_fy.v0                                     150047  hit
+cg_frac_phase     cp_fy.v1                                       4138  hit
+cg_frac_phase     cp_fy.v2                                       7471  hit
+cg_frac_phase     cp_fy.v3                                       3642  hit
+cg_frac_phase     cp_lane.ref0                                  83586  hit
+cg_frac_phase     cp_lane.ref1                                  81712  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v0                   73392  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v1                     257  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v2                     511  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v3                     240  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v0                     400  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v1                     820  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v2                     636  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v3                     660  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v0                     776  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v1                     552  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v2                    2325  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v3                     523  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v0                     731  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v1                     654  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v2                     568  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v3                     541  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v0                   73147  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v1                     185  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v2                     379  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v3                     140  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v0                     431  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v1                     533  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v2                     558  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v3                     473  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v0                     727  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v1                     468  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v2                    1961  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v3                     548  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v0                     443  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v1                     669  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v2                     533  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v3                     517  hit
 cg_frac_pressure  cp_cycles.long_run                              100  hit
-cg_frac_pressure  cp_cycles.none                               191522  hit
+cg_frac_pressure  cp_cycles.none                               237603  hit
 cg_frac_pressure  cp_cycles.one                                  7255  hit
 cg_frac_pressure  cp_cycles.short_run                            2708  hit
-cg_frac_pressure  cp_input.full                                190322  hit
-cg_frac_pressure  cp_input.room                                 11263  hit
+cg_frac_pressure  cp_input.full                                191069  hit
+cg_frac_pressure  cp_input.room                                 56597  hit
 cg_frac_pressure  x_cycles_input.long_run_x_full                   43  hit
 cg_frac_pressure  x_cycles_input.long_run_x_room                   57  hit
-cg_frac_pressure  x_cycles_input.none_x_full                   182837  hit
-cg_frac_pressure  x_cycles_input.none_x_room                     8685  hit
+cg_frac_pressure  x_cycles_input.none_x_full                   183584  hit
+cg_frac_pressure  x_cycles_input.none_x_room                    54019  hit
 cg_frac_pressure  x_cycles_input.one_x_full                      5475  hit
 cg_frac_pressure  x_cycles_input.one_x_room                      1780  hit
 cg_frac_pressure  x_cycles_input.short_run_x_full                1967  hit
@@ -523,21 +532,21 @@ cg_frac_reset     cp_queued.one                                     2  hit
 cg_frac_reset     cp_queued.two                                     3  hit
 cg_frac_reset     cp_reads.idle                                     1  hit
 cg_frac_reset     cp_reads.in_flight                                6  hit
-cg_frac_skip      cp_lane.ref0                                  69039  hit
-cg_frac_skip      cp_lane.ref1                                  66788  hit
+cg_frac_skip      cp_lane.ref0                                  84399  hit
+cg_frac_skip      cp_lane.ref1                                  82148  hit
 cg_frac_skip      cp_state.down_set                               635  hit
 cg_frac_skip      cp_state.left_set                               561  hit
-cg_frac_skip      cp_state.none_clear                          133422  hit
+cg_frac_skip      cp_state.none_clear                          164142  hit
 cg_frac_skip      cp_state.right_set                              567  hit
 cg_frac_skip      cp_state.up_set                                 642  hit
 cg_frac_skip      x_lane_state.ref0_x_down_set                    368  hit
 cg_frac_skip      x_lane_state.ref0_x_left_set                    395  hit
-cg_frac_skip      x_lane_state.ref0_x_none_clear                67509  hit
+cg_frac_skip      x_lane_state.ref0_x_none_clear                82869  hit
 cg_frac_skip      x_lane_state.ref0_x_right_set                   395  hit
 cg_frac_skip      x_lane_state.ref0_x_up_set                      372  hit
 cg_frac_skip      x_lane_state.ref1_x_down_set                    267  hit
 cg_frac_skip      x_lane_state.ref1_x_left_set                    166  hit
-cg_frac_skip      x_lane_state.ref1_x_none_clear                65913  hit
+cg_frac_skip      x_lane_state.ref1_x_none_clear                81273  hit
 cg_frac_skip      x_lane_state.ref1_x_right_set                   172  hit
 cg_frac_skip      x_lane_state.ref1_x_up_set                      270  hit
 cg_frac_tags      cp_kind.other                                    13  hit
@@ -555,29 +564,29 @@ cg_frac_tags      x_position_kind.leading_x_trailer                63  hit
 cg_frac_tags      x_position_kind.middle_x_other                    5  hit
 cg_frac_tags      x_position_kind.middle_x_record                  18  hit
 cg_frac_tags      x_position_kind.middle_x_trailer                  9  hit
-cg_frac_tie       cp_kind.center_half                            1268  hit
-cg_frac_tie       cp_kind.center_quarter                         1782  hit
-cg_frac_tie       cp_kind.half_half                               893  hit
-cg_frac_tie       cp_kind.half_quarter                           1521  hit
-cg_frac_tie       cp_kind.quarter_quarter                        1754  hit
+cg_frac_tie       cp_kind.center_half                            1341  hit
+cg_frac_tie       cp_kind.center_quarter                         1937  hit
+cg_frac_tie       cp_kind.half_half                               899  hit
+cg_frac_tie       cp_kind.half_quarter                           1561  hit
+cg_frac_tie       cp_kind.quarter_quarter                        1764  hit
 cg_frac_trailer   cp_status.aborted                                 1  hit
-cg_frac_trailer   cp_status.done                                   74  hit
+cg_frac_trailer   cp_status.done                                   75  hit
 cg_frac_trailer   cp_status.error_input                            13  hit
 cg_frac_trailer   cp_status.error_read                              3  hit
 cg_frac_trailer   cp_status.flushed_input                           1  hit
 cg_frac_trailer   cp_status.flushed_queued                         29  hit
-cg_frac_uni       cp_lane.ref0                                  68226  hit
-cg_frac_uni       cp_lane.ref1                                  66352  hit
-cg_frac_uni       cp_round.center                              117104  hit
-cg_frac_uni       cp_round.half                                  6246  hit
-cg_frac_uni       cp_round.quarter                              11228  hit
-cg_frac_uni       x_lane_round.ref0_x_center                    58720  hit
-cg_frac_uni       x_lane_round.ref0_x_half                       3374  hit
-cg_frac_uni       x_lane_round.ref0_x_quarter                    6132  hit
-cg_frac_uni       x_lane_round.ref1_x_center                    58384  hit
-cg_frac_uni       x_lane_round.ref1_x_half                       2872  hit
-cg_frac_uni       x_lane_round.ref1_x_quarter                    5096  hit
-cg_frac_wait      cp_state.ready                                68322  hit
+cg_frac_uni       cp_lane.ref0                                  83586  hit
+cg_frac_uni       cp_lane.ref1                                  81712  hit
+cg_frac_uni       cp_round.center                              146539  hit
+cg_frac_uni       cp_round.half                                  6679  hit
+cg_frac_uni       cp_round.quarter                              12080  hit
+cg_frac_uni       x_lane_round.ref0_x_center                    73392  hit
+cg_frac_uni       x_lane_round.ref0_x_half                       3612  hit
+cg_frac_uni       x_lane_round.ref0_x_quarter                    6582  hit
+cg_frac_uni       x_lane_round.ref1_x_center                    73147  hit
+cg_frac_uni       x_lane_round.ref1_x_half                       3067  hit
+cg_frac_uni       x_lane_round.ref1_x_quarter                    5498  hit
+cg_frac_wait      cp_state.ready                                83681  hit
 cg_frac_wait      cp_state.waiting                                  0  waived
 cg_frac_withdraw  cp_state.closed                                   1  hit
 cg_frac_withdraw  cp_state.full                                     2  hit
