@@ -548,8 +548,9 @@ module tb_frac_input;
       end
       if (m_fifo.size() > max_held) max_held = m_fifo.size();
 
-      // Blocks reach the output soon once their records are held
-      if (m_fifo.size() >= per_block && !blk_valid) begin
+      // Blocks reach the output soon once their records are held. Frame start
+      // empties the FIFO, so the count starts again there.
+      if (m_fifo.size() >= per_block && !blk_valid && !job_clear) begin
         stall_cycles++;
         if (stall_cycles > max_stall) max_stall = stall_cycles;
         if (stall_cycles == STALL_LIMIT) fail("a held block does not reach the block register");
