@@ -532,9 +532,9 @@ Hold margin after routing     5 ps, on extracted wires
 
 The die is the integer engine's, because the macros (about 152,000 um2 with
 their halos) and the cells (about 71,000 um2 before buffering) take about the
-same area as there. Hold repair after clock tree synthesis added 113,678
-buffers for 57,352 ends that missed the margin, and the repair after global
-routing added 3,938 more.
+same area as there. Hold repair after clock tree synthesis added 115,512
+buffers for 57,430 ends that missed the margin, and the repair after global
+routing added 10,448 more for 1,964 ends.
 
 The figures of the routed layout are listed below. Each was measured by
 ``make pnr-frac`` and is printed by ``syn/layout_summary.py``.
@@ -542,17 +542,19 @@ The figures of the routed layout are listed below. Each was measured by
 ============================================  ==============  ============================
 Figure                                        Target          Measured
 ============================================  ==============  ============================
-Setup slack, slow corner, routed              0 ps or more    +439.0 ps, TNS 0
-Hold slack, fast corner, routed               0 ps or more    +11.8 ps, TNS 0
-Setup slack at the fast, hold at the slow     0 ps or more    +1157.4 ps, +70.3 ps
+Setup slack, slow corner, routed              0 ps or more    +319.6 ps, TNS 0
+Hold slack, fast corner, routed               0 ps or more    +13.6 ps, TNS 0
+Setup slack at the fast, hold at the slow     0 ps or more    +1134.1 ps, +81.5 ps
 Router DRC violations, unrouted nets          0               0, 0
-Cells (without fill, decap, tap), registers                   725,093, 62,061
-Cell area, utilization outside the macros                     88,579 um2, 0.443
-Stage time, peak memory                                       83.3 minutes, 9.8 GB
+Cells (without fill, decap, tap), registers                   733,533, 62,114
+Cell area, utilization outside the macros                     89,285 um2, 0.447
+Stage time, peak memory                                       86.5 minutes, 9.5 GB
 ============================================  ==============  ============================
 
-The worst setup path runs from the stream input (``s_axis_tdata``) to the
-input FIFO's write entry, and the interpolator's phase decode paths are not
-among the five worst. Global routing ended with 0.1 % of the die above its
-track capacity, which detailed routing cleared. The stage time was taken
-on eight cores shared with other runs.
+Four of the five worst setup paths run from the stream input
+(``s_axis_tdata``) to the record input's error code and ready registers, the
+fifth ends at the register port's write data, and the interpolator's paths are
+not among them. Global routing ended
+with 1,981 tracks above capacity on 1,955 gcell edges, which detailed routing
+cleared. The stage time was taken on four threads of a machine shared with
+other runs.

@@ -234,7 +234,8 @@ tiles and the results proof from the pushes to the stream.
 The depth of each proof, its planted fault and the time of each task in ``make
 formal`` (JOBS=2, on a machine shared with other runs) are listed below, those
 of frac_seq_records from a run of its folder alone after its fault was
-replaced. The whole target took 11 min 8 s with the integer engine's proofs
+replaced, and those of the two input proofs from a whole run of 8 min 8 s on
+the present record input. The whole target took 11 min 8 s with the integer engine's proofs
 and the earlier fault of frac_seq_records, which alone took 269 s. Times vary
 with the load of the machine. The proof depth is that of the base case, from
 reset, and the induction length is the number of steps that the induction
@@ -244,9 +245,9 @@ needed. The cover depth is the bound of the cover search.
 Proof             Depth  Induction  Cover  Planted fault (found by)                    Time: proof, cover,
                                                                                        fault
 ================  =====  =========  =====  ==========================================  ========================
-frac_input_fifo   12     3          16     A record bypasses the RAM while an older     24 s, 9 s, 22 s
+frac_input_fifo   12     3          16     A record bypasses the RAM while an older     25 s, 10 s, 28 s
                                            one is still read from it (a_counts)
-frac_input_wait   20     6          20     Reads wait for cycles without a write        5 s, 5 s, 6 s
+frac_input_wait   20     6          20     Reads wait for cycles without a write        8 s, 6 s, 9 s
                                            (a_latency)
 frac_seq_records  32     4          40     The block under issue takes its position     56 s, 170 s, 5 s
                                            from the input port, not from the staged
@@ -681,7 +682,7 @@ File                             Lines    Line %    Branches  Branch %
 ==========================  ==========  ========  ==========  ========
 kme_frac_bi.v                      6/6     100.0       26/26     100.0
 kme_frac_hadamard8.v               0/0         -         6/6     100.0
-kme_frac_input.v                 36/36     100.0       56/56     100.0
+kme_frac_input.v                 40/40     100.0       68/68     100.0
 kme_frac_interp.v                  6/6     100.0       54/54     100.0
 kme_frac_interp_fir.v              2/2     100.0       16/16     100.0
 kme_frac_lane.v                  16/16     100.0       46/46     100.0
@@ -692,11 +693,11 @@ kme_frac_seq.v                   17/17     100.0       58/58     100.0
 kme_frac_seq_geom.v                6/6     100.0         6/6     100.0
 kme_frac_seq_issue.v             37/37     100.0       62/62     100.0
 kme_frac_top.v                     0/0         -         6/6     100.0
-Total                          189/189     100.0     402/402     100.0
+Total                          193/193     100.0     414/414     100.0
 ==========================  ==========  ========  ==========  ========
 
-Of the 159 bins, 151 are hit and 8 are waived. The run with two jobs took
-3,629 s of wall time on the shared eight-core machine at a load average of
+Of the 159 bins, 151 are hit and 8 are waived. An earlier run with two jobs,
+before the record input's read-first FIFO, took 3,629 s of wall time on the shared eight-core machine at a load average of
 25 to 50, so its times are upper bounds. Its builds took 6,186 s and its 56
 rows 604 s, summed over benches and rows. The build times of the large
 benches are listed below. A run with eight jobs was not made, because the
@@ -711,11 +712,12 @@ tb_frac_input   \-         \-         1,315 s at ``-O1``, 64.5 s at ``-O0``
                                       in a separate run
 ==============  =========  =========  ===================================
 
-The figures of the table of files and the bins were read with
-``run_coverage.py --merge-only`` on the coverage files of that run, after
-frac_flat had been added and the two reset phase rows left out. frac_flat
-was run on its own with the same binary. The full target has not been run
-again since.
+The figures of the table of files and the bins come from a whole run of
+``make coverage-frac`` with two jobs on the present RTL, which took 7 minutes
+because it reused the benches built by a run 16 minutes before (tb_frac_top
+in 326 s and tb_system in 699 s, beside a layout run). That earlier run failed
+only unit_frac_input_s9, whose bench kept counting a block's wait across a
+frame start, and the bench was corrected before the second run.
 
 Netlist Tests
 =============
@@ -770,8 +772,8 @@ failed on 24,534 flops of the earlier netlist before the one-reference list
 was written.
 
 The figures measured by ``make netsim-frac`` on the netlist of ``make
-synth-frac`` (545,477 cells, 62,226 flops), with the two scenarios run in
-parallel, are listed below. Cycles are counted by the flop checker from the
+synth-frac`` (547,789 cells, 62,279 flops), with the two scenarios run one
+after the other (JOBS=1), are listed below. Cycles are counted by the flop checker from the
 start of the run. Wall times include the build and were taken on a heavily
 loaded shared machine.
 
@@ -779,15 +781,15 @@ loaded shared machine.
 Scenario              Cycles  Wall time  Unknown flops    Result
                                          at the trailer
 ====================  ======  =========  ===============  ======
-netsim_frac_one_ref   54,111  1,076 s    24,396           Pass
-netsim_frac_two_ref   72,335  949 s      1,240            Pass
+netsim_frac_one_ref   54,111  267 s      24,396           Pass
+netsim_frac_two_ref   72,335  189 s      1,240            Pass
 ====================  ======  =========  ===============  ======
 
 Every unknown flop at the trailers was of a listed register without a reset.
 The jobs themselves took 53,672 and 71,874 cycles, as in RTL runs of the
-same plusargs and seeds. The routed netlist of the same synthesized netlist
-(62,061 flops) passed both scenarios, with the same cycle counts and the same
-unknown flops at the trailers, in 157 s and 90 s on a lighter load.
+same plusargs and seeds. The routed netlist of ``make pnr-frac`` from the same synthesized netlist
+(62,114 flops) passed both scenarios, with the same cycle counts and the same
+unknown flops at the trailers, in 269 s and 105 s.
 
 Equivalence Check
 -----------------
@@ -802,31 +804,30 @@ unknown values of its reference as don't care, because the top leaves the
 fetch engine's field inputs open and synthesis ties them low. Its reference
 holds no other unknown value.
 
-The figures measured by ``make equiv-frac`` (17 minutes 50 seconds in all,
-units two at a time with one thread each, on a heavily loaded machine) are
+The figures measured by one run of ``make equiv-frac`` with ``ROUTED`` naming
+the routed netlist of ``make pnr-frac`` (5 minutes 35 seconds in all, units
+two at a time with one thread each, on a machine shared with other runs) are
 listed below.
 
 =====================  =========  ========  ========
 Step                   Wall time  Compared  Result
                                   points
 =====================  =========  ========  ========
-Synthesis by units     314 s      \-        Done
-kme_frac_lane          276 s      1,815     Proved
-kme_window             70 s       11,084    Proved
-kme_frac_bi            49 s       48        Proved
-kme_fetch              34 s       2,383     Proved
-kme_frac_seq           29 s       324       Proved
-kme_cur_buf            27 s       6,815     Proved
-kme_frac_results       26 s       134       Proved
-kme_job_ctrl           15 s       1,365     Proved
-kme_frac_regs          12 s       1,284     Proved
-kme_frac_input         6 s        237       Proved
-kme_frac_top           6 s        19,973    Proved
-Flat netlist           465 s      151,135   Proved
-Routed netlist         24 s       145,971   Proved
+Synthesis by units     77 s       \-        Done
+kme_frac_lane          75 s       1,815     Proved
+kme_window             29 s       11,084    Proved
+kme_frac_bi            17 s       48        Proved
+kme_fetch              16 s       2,383     Proved
+kme_frac_seq           12 s       324       Proved
+kme_cur_buf            18 s       6,815     Proved
+kme_frac_results       7 s        134       Proved
+kme_job_ctrl           8 s        1,365     Proved
+kme_frac_regs          7 s        1,284     Proved
+kme_frac_input         2 s        237       Proved
+kme_frac_top           4 s        19,973    Proved
+Flat netlist           129 s      151,241   Proved
+Routed netlist         47 s       146,077   Proved
 =====================  =========  ========  ========
 
-The routed netlist (62,061 flops) came from the layout of this synthesized
-netlist after the other steps had run, so only its step was run, alone,
-against the flat netlist. A whole run of ``make equiv-frac`` with ``ROUTED``
-has not been made.
+The routed netlist (62,114 flops) came from the layout of this synthesized
+netlist, and its step ran in the same run as the others.
