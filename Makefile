@@ -16,7 +16,7 @@ FRAC_TOP_LIST  := dv/tests/frac_top.list
 SYS_TOP_LIST   := dv/tests/sys_top.list
 
 .PHONY: all check lint test test-unit test-top test-frac test-long test-verilator coverage coverage-full \
-  coverage-frac inputs model-test elab formal synth synth-frac study pnr pnr-frac equiv equiv-frac netsim netsim-frac \
+  coverage-frac inputs model-test elab formal synth synth-frac synth-la-intra study pnr pnr-frac equiv equiv-frac netsim netsim-frac \
   mutants mutants-proofs \
   clean
 
@@ -31,9 +31,9 @@ check: lint test test-verilator coverage coverage-frac elab formal mutants
 # The refinement engine leaves the fetch engine's field ports open, because
 # FIELD = 0 removes the logic behind them. Its slang run passes only when each
 # warning is waived by name in rtl/lint/slang_frac_waivers.txt, and Verilator
-# waives the same ports in rtl/lint/waivers.vlt. The lookahead engine's list
-# holds only its register unit so far, which has no RAM, so it is linted
-# without the macro models that slang would report as unused.
+# waives the same ports in rtl/lint/waivers.vlt. The lookahead engine has no
+# top level yet, so Verilator lints each of its built units as a top and slang
+# takes them all as tops at once.
 lint:
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_top \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(RTL_LIST)
@@ -43,8 +43,15 @@ lint:
 	python3 rtl/lint/slang_check.py rtl/lint/slang_frac_waivers.txt -- \
 	  slang --top kme_frac_top -Weverything -f rtl/kme_macros.f -f $(FRAC_LIST)
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_regs \
-	  rtl/lint/waivers.vlt -f $(LA_LIST)
-	slang --top kme_la_regs -Weverything -f $(LA_LIST)
+	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_results \
+	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_write \
+	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_intra \
+	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
+	slang --top kme_la_regs --top kme_la_results --top kme_la_write --top kme_la_intra \
+	  -Weverything -f rtl/kme_macros.f -f $(LA_LIST)
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -146,12 +153,20 @@ elab:
 	$(ELAB_CMD) $(RTL_LIST)
 	$(ELAB_FRAC_CMD) $(FRAC_LIST)
 	$(ELAB_LA_CMD) $(LA_LIST)
+	$(ELAB_UNIT_CMD) kme_la_results -f $(LA_LIST)
+	$(ELAB_UNIT_CMD) kme_la_write -f $(LA_LIST)
+	$(ELAB_UNIT_CMD) kme_la_intra -f $(LA_LIST)
 
 synth:
 	bash tools/synth.sh $(BUILD)/synth
 
 synth-frac:
 	bash tools/synth.sh $(BUILD)/synth_frac $(FRAC_LIST) kme_frac_top
+
+# The lookahead intra estimate alone, whose ports have no delays set, so only
+# its paths between registers are timed
+synth-la-intra:
+	bash tools/synth.sh $(BUILD)/synth_la_intra $(LA_LIST) kme_la_intra
 
 # The integer engine's search quality study, in the C model
 study: inputs

@@ -6,8 +6,9 @@ Kiang-ME Lookahead Engine: Design
 
 This document describes the units inside ``kme_la_top`` and the contracts
 between them. What is seen at the block's ports is specified in the Kiang-ME
-Lookahead Engine: Interface document. Only the register unit is built yet,
-and this document is release 0.1 of its design. Widths and fields are named in
+Lookahead Engine: Interface document. Only the register unit, the intra
+estimate, the results unit and the writer are built yet, and this document is
+release 0.2 of its design. Widths and fields are named in
 ``rtl/include/kme_la_defs.vh``, which includes the integer engine's
 ``kme_defs.vh``.
 
@@ -179,28 +180,134 @@ of its fields itself.
 Intra estimate
 --------------
 
-``kme_la_intra`` starts a CTU only once the results unit has given it a
-results half. It reads the slot one tile row (16 lowres rows) at a time and
-takes the blocks in raster order. For each block it forms the 18 neighbors
-with the availability and substitution rules of the interface document, from
-three sources: the slot, the right column of the previous CTU of the row (64
-samples in registers), and a line buffer holding the bottom row of the CTU row
-above (WL + 8 samples of 10 bits on ``kme_ram_sp``). It computes the four
-predictions of one block row per cycle and accumulates the four SADs, about
-600 cycles per CTU. It reports the intra cost and mode of each block with the
-block's index, and releases the slot after the CTU's last block.
+``kme_la_intra`` walks the lowres picture with its own ``kme_ctu_walk``. It
+starts a CTU once the walk holds it, the results unit offers its half and its
+slot is full, and takes the half in that cycle. It reads the slot one tile
+row (16 lowres rows, four tiles) at a time into registers and issues the
+blocks of the tile row in raster order, one block row of eight samples a
+cycle. The lower block row of a tile row takes its below-left samples from
+the first row of the next tile row, so each tile-row load but the CTU's last
+also reads the four tiles of the next tile row and keeps columns 7 and 15 of
+their first row. A whole CTU therefore takes 28 tile reads. The slot is
+released in the cycle after the last tile of the CTU's last tile row has
+returned.
+
+The 18 neighbors of each block come from the stores listed below, with the
+availability and substitution rules of the interface document.
+
+===============  ==========================================  =====================================
+Store            Contents                                    Size
+===============  ==========================================  =====================================
+Tile row         The four tiles of the tile row under issue  4 x 256 samples in flops
+Above row        The bottom row of the tile row above, or    65 samples in flops
+                 the line buffer from x0 to x0 + 64 for the
+                 CTU's top tile row
+Left column      The right column of the previous CTU of     64 samples in flops
+                 the row, replaced by the CTU's own column
+                 one tile row at a time once used
+Next row         Columns 7 and 15 of each tile's first row   8 samples in flops
+                 in the next tile row
+Line buffer      The bottom row of the CTU row above         256 words of 8 samples, three
+                                                             ``kme_ram_sp`` of 256 x 32 bits
+                                                             (fakeram7_256x32)
+===============  ==========================================  =====================================
+
+A CTU below the first CTU row reads nine line-buffer words before its first
+tile row, and a CTU with a CTU row below it writes its bottom row as eight
+words after its last tile row. The buffer holds WL samples rather than WL + 8,
+because the above-right sample at x = WL is never available.
+
+Each block row passes an issue register and seven stages: substitution, the DC
+sum and the planar terms, the four predictions, 32 absolute differences, the
+row sums, the block SADs, and the choice of the lowest SAD with the lower code
+on a tie. Planar multiplies only by 1 to 8, as shifted adds. A block is issued
+only when one of the four entries of the result FIFO is free for it, counting
+the blocks in the pipeline, so the pipeline never stalls and ``ir_ready``
+holds back only the issue of the next block.
+
+Under ``job_stop`` the unit takes no new CTU and starts no new block. It
+finishes the tile reads it has made and the blocks it has issued, drops every
+result and keeps ``ir_valid`` low. ``idle`` is high when no CTU is in
+progress, no block is in the pipeline and the FIFO is empty. ``job_clear``
+returns the unit to its reset state and restarts its walk.
+
+With no stall from outside, an interior CTU takes 574.6 cycles (make test,
+row ``unit_la_intra_rate``): 512 block-row cycles, four tile-row loads and
+the line-buffer reads and writes. Synthesis of the unit alone at the slow
+corner (make synth-la-intra) estimates 811 ps of slack at 3.0 ns between
+registers, with 49,317 cells of which 13,483 are registers. Its ports have no
+delays set in that run.
 
 Results
 -------
 
-``kme_la_results`` holds two CTUs of entries, one per half. Halves are
-allocated to CTUs in walk order, and both the search unit's dispatch and the
-intra estimate of a CTU wait for its half. The unit takes search results and
-intra results in any order, completes each entry, and forms the best choice
-with the tie order of the interface document. Once every entry of a CTU is
-complete it hands the CTU's map rows to the writer in block-row order, adds
-the entries into the 40-bit sums, and frees the half when the writer has taken
-the last row and the predictor unit no longer needs the CTU's vectors.
+``kme_la_results`` holds two CTUs of entries, one per half. It runs its own
+walk over WL by HL and allocates the halves in turn from half 0 at
+``job_clear``, one to each CTU in walk order, as soon as a half is free. The
+search unit takes each allocated half at its ``ctu`` handshake and the intra
+estimate at its ``ia`` handshake, both in walk order, so the k-th handshake on
+each port is CTU k and neither unit can deliver a result that has no place. At
+allocation the half is set to await one intra result and REFS search results
+for each block of the CTU.
+
+Results arrive in any order. A search result is registered and written in the
+next cycle into its reference's RAM at entry {``done_half``, (y & 63) >> 3,
+(x & 63) >> 3}, from ``done_block_x`` and ``done_block_y``. Its cost is cut to
+the 20 bits of the entry field, because it is at most 196,542, and its
+vertical vector is sign-extended to 8 bits. An intra result is written at
+{``ir_half``, ``ir_index``}. A CTU is complete when both units have taken its
+half and every awaited result has been written.
+
+Each field group has a single-port RAM of its own, and a search write
+therefore never meets an intra write. The entry store is listed below.
+
+==================  ==============  ======================================
+Store               Size            Implementation
+==================  ==============  ======================================
+Reference 0 fields  128 x 39 bits   ``kme_ram_sp`` on one fakeram7_128x64
+Reference 1 fields  128 x 39 bits   ``kme_ram_sp`` on one fakeram7_128x64
+Intra fields        128 x 18 bits   ``kme_ram_sp`` flop array (2,304 bits)
+==================  ==============  ======================================
+
+A search write owns its RAM in its cycle, because ``done_valid`` has no
+backpressure, and a map read waits in any cycle with a search write. A map
+read wins over an intra write, which then waits in its input register with
+``ir_ready`` low.
+
+Complete CTUs are read in walk order, one entry a cycle in block-row order
+over the CTU's columns and rows. In the cycle after the read the entry is
+formed. A reference that the job lacks gets cost 0xFFFFF with zero flags and
+vector, and the best choice is the lowest cost in the order reference 0,
+reference 1, intra. In the next cycle the entry enters its map beat and the
+sums. Two entries make a beat, and a row with an odd number of entries ends
+with a lone entry in the lower half. Beats wait in a FIFO of two, and the
+first read of each beat reserves its place there. A stalled writer therefore
+holds the reads, the reads hold the halves and the halves hold the
+allocations, and no entry is dropped. A half is freed when the CTU's last
+beat is taken.
+
+The sums are 40 bits for the intra, reference 0, reference 1 and best costs,
+and 24 bits for the count of blocks and the count of intra-best blocks. The
+reference sums take only the references that the job has. The blocks are
+counted as their entries leave, which gives (WL / 8) x ceil(HL / 8) for a
+whole job. ``sum_valid`` rises in the cycle after the last CTU's last beat is
+taken, and it and ``sum_data`` hold until ``job_clear``. The tag and REFS are
+captured at ``job_clear``, so the summary keeps them after job control has
+loaded the next job's word.
+
+On ``job_stop`` the unit allocates no half and reads no entry. It still takes
+every result, and it takes a CTU offer that the search still holds without
+giving it a half, because the search drains only once its offers are
+accepted. A half offered to the intra estimate before the stop stays offered.
+``idle`` is then high once no result waits in an input register and no read
+is in flight. The halves, a partial beat and the beat FIFO are dropped at
+``job_clear``. Outside a stop, ``idle`` is high when no half is held and the
+walk is over.
+
+The results unit takes no part in the predictor unit's retire. The search unit
+retires its predictor halves itself on ``prt_*``, as in the integer engine,
+and that protocol is unchanged. A results half is freed by the writer's side
+alone.
 
 Writer
 ------
@@ -215,7 +322,245 @@ the job has completed and every earlier write has its response, and its OKAY
 response is the job's completion. On ``job_stop`` it issues no new AW, sends
 the W beats of every burst whose AW was sent, and reports idle once every
 response is in. It releases the slot after the CTU's last lowres row has been
-read.
+read. The unit is built and passes its unit rows (``unit_la_write``).
+
+The writer is built from the three modules listed below.
+
+=================  ===========================================================
+Module             Contents
+=================  ===========================================================
+kme_la_write       Burst choice, the AW register, the ring of bursts in
+                   flight, the W buffer, responses, error capture and done
+kme_la_write_low   Its own CTU walk, slot wait and release, tile reads, the
+                   lowres beat FIFO and the row addresses
+kme_la_write_map   The map beat FIFO of one row and the row's address
+=================  ===========================================================
+
+A lowres row of a CTU spans the four tiles of one tile row. The writer reads
+each tile that the row covers once for every row and keeps the 16 samples of
+that row, so a row of n samples takes ceil(n / 16) reads and a whole CTU 256.
+At 10 bits one read gives one beat of 16 containers with bits 15:10 clear,
+and at 8 bits two reads give one beat. Staging a tile row in a RAM (one
+fakeram7_64x256 holds 16 rows of 64 samples) would take 16 reads per CTU, but
+the port has room without it. The search reads one current tile per search,
+128 per CTU with two references, and the intra estimate 16, so the port
+grants about 400 reads in the 3,500 to 6,300 cycles that a CTU is expected to
+take. The round-robin grant holds a waiting search read to two grants of the
+others, so the writer's read streams cost the search at most two cycles a
+read, and the writer has no RAM.
+
+The reads of a row are issued only when the lowres beat FIFO (8 beats) has
+room for the whole row, and the row's burst can be chosen only once its last
+tile has landed. The map unit likewise takes a whole map row of up to four
+beats before its burst can be chosen, and takes the next row once the FIFO
+is empty. Every burst whose address is sent therefore holds all its beats
+inside the writer, so the W channel never waits on the current buffer or the
+results unit, and a stop always finishes the bursts that it has sent. Each
+tile read carries the tag fields ``KME_LA_WT_*``: the row inside the tile,
+the half of an 8-bit beat, and flags for the row's end, a short last tile of
+8 samples and the CTU's end. A short tile is strobed for 16 bytes at 10 bits
+and 8 bytes at 8 bits, so no column at or right of WL is written. Rows at or
+below HL are never read.
+
+The writer releases slot k mod 4 when the last tile of CTU k returns. A slot
+stays full until every consumer has released it, so after its own release the
+writer does not take the slot again until it has seen it empty. Without that
+guard a writer running ahead of the search would read CTU k a second time as
+CTU k + 4.
+
+A map row's address, ``MAP_BASE`` + (8 x row + brow) x ``MAP_PITCH`` + 128 x
+col, is formed from a 9 by 16 bit product and a sum in two stages after the
+row's last beat is taken. Under a stop the writer takes map beats and drops
+them, so the results unit can drain.
+
+One burst is presented at a time from the AW register, at most every other
+cycle, and lowres and map bursts alternate when both wait. From its AW
+handshake to its response each burst holds an entry of a 32-entry ring with
+its kind, length and address. The W channel reads the ring between its two
+ends, so no W beat leaves before its AW handshake, and beats leave through a
+two-entry buffer, so ``wready`` reaches no source. A burst is chosen only
+while the ring holds fewer entries than the write limit, which the submit
+check keeps at 1 to 32. ``bready`` is high out of reset. The summary is
+chosen once ``sum_valid`` and ``rd_idle`` are high, every lowres row and the
+job's last map row (the last CTU, block row ((HL - 1) >> 3) mod 8) have been
+sent, and the ring is empty. ``done`` rises in the cycle after its OKAY
+response and holds until ``job_clear``.
+
+The first non-OKAY response pulses ``err_valid`` with the burst's address,
+the source of its kind and the response, and stops the writer as
+``job_stop`` does. A stopped writer chooses no new burst and issues no new
+tile read. An AW already presented stays until it is accepted, as AXI
+requires, and its W beats follow. The write rates measured in the unit
+bench, with every channel ready, a response latency of 100 cycles and a
+write limit of 32, are listed below.
+
+=========  ====================  ===============  ==================================
+Samples    Beats per cycle       Cycles per CTU   Make target (test)
+=========  ====================  ===============  ==================================
+8 bits     0.593                 269              make test (la_write_rate_8)
+10 bits    0.594                 485              make test (la_write_rate_10)
+=========  ====================  ===============  ==================================
+
+Unit Ports
+==========
+
+The ports below are the contracts between the units. Every unit has ``clk``,
+``rst_n``, ``job_clear`` and ``job_stop`` with the integer engine's meaning,
+and an ``idle`` output. Widths name the macros of ``kme_defs.vh`` and
+``kme_la_defs.vh`` without their ``KME_`` prefix. CTU k of a job, counted in
+walk order from 0, is held in current slot k mod 4, because the fetch engine
+fills the slots in turn from slot 0 at frame start. Each unit that needs CTU
+positions runs its own ``kme_ctu_walk`` over WL by HL, so no walk is shared.
+A tile read returns 16 rows of 16 samples of 10 bits, row-major, sample (r,
+c) at bits 10(16r + c) + 9 to 10(16r + c).
+
+Current buffer consumers
+------------------------
+
+With CONSUMERS = N the read and release ports of ``kme_cur_buf`` become the
+vectors listed below, consumer k in bits k, 2k + 1 to 2k or the k-th tag. With
+N = 1 they are the ports of today. The lookahead engine numbers its consumers
+0 search, 1 intra estimate and 2 writer (``KME_LA_CB_*``).
+
+=================  ===  ===============  ==============================================
+Port               Dir  Width            Use
+=================  ===  ===============  ==============================================
+``release_valid``  in   N                Consumer k has finished with ``release_slot``
+``release_slot``   in   2N               Slot of each release
+``rd_valid``       in   N                Tile read request of each consumer
+``rd_ready``       out  N                Request granted
+``rd_slot``        in   2N               Slot of each request
+``rd_trow``        in   2N               Tile row of each request
+``rd_tcol``        in   2N               Tile column of each request
+``rd_tag``         in   N x TAG_W        Tag of each request, returned with its tile
+``rs_valid``       out  N                One-hot, the consumer whose tile returns
+``rs_tag``         out  TAG_W            Tag of the returning tile
+``rs_tile``        out  TILE_BITS        The tile
+=================  ===  ===============  ==============================================
+
+Search, predictor and fetch changes
+-----------------------------------
+
+``kme_search`` gains the input ``prm_no_ref``, high for a job with no
+reference, which the other engines tie low. ``kme_pred`` gains the parameter
+``COLOC``. With ``COLOC`` = 0 its co-located and field ports stay in place
+but are not read, its field outputs are low, and the logic behind them is
+removed by generate. ``kme_fetch`` gains the parameter ``REDUCE`` and the
+inputs listed below, which the other engines tie to the values given.
+
+===================  ===============  ============================================  =================
+Port                 Width            Use with REDUCE = 1                           Tie with REDUCE = 0
+===================  ===============  ============================================  =================
+``prm_cur_width``    WIDTH_W          W of the current picture                      ``prm_width``
+``prm_cur_height``   HEIGHT_W         H of the current picture                      ``prm_height``
+``prm_ref_pitch``    16               Pitch of the lowres references                ``prm_pitch``
+``prm_no_ref``       1                The job has no reference                      0
+===================  ===============  ============================================  =================
+
+With REDUCE = 1, ``prm_width`` and ``prm_height`` are WL and HL, which the walk
+and the band reader use, and ``prm_pitch`` is the current picture's pitch.
+FIELD is 0 in the lookahead engine, so the fetch engine's write channels are
+not used and the writer owns them.
+
+Intra estimate
+--------------
+
+``kme_la_intra`` has the ports listed below besides the common ones.
+
+==================  ===  ===============  ==================================================
+Port                Dir  Width            Use
+==================  ===  ===============  ==================================================
+``prm_ten_bit``     in   1                Bit depth
+``prm_low_width``   in   WIDTH_W          WL
+``prm_low_height``  in   HEIGHT_W         HL
+``ia_valid``        in   1                A results half is allocated to the next CTU
+``ia_ready``        out  1                The intra estimate takes it
+``ia_half``         in   1                The half
+``cb_slot_full``    in   4                ``slot_full`` of the current buffer
+``cb_rd_*``         \-   \-               Consumer 1 of the current buffer read port
+``cb_rs_*``         \-   \-               Its returning tiles, ``cb_rs_valid`` its own bit
+``cb_release_*``    out  \-               Consumer 1's release, after the CTU's last read
+``ir_valid``        out  1                An intra result
+``ir_ready``        in   1                The results unit takes it
+``ir_half``         out  1                Half of the block's CTU
+``ir_index``        out  BLOCK_IDX_W      Block index in the CTU, 8 x block row + column
+``ir_cost``         out  INTRA_COST_W     Intra cost
+``ir_mode``         out  INTRA_MODE_W     Mode code
+==================  ===  ===============  ==================================================
+
+Results
+-------
+
+``kme_la_results`` takes the search unit's ``res_ctu_*`` and ``res_done_*``
+outputs on ports named as those of ``kme_results`` (``ctu_valid``,
+``ctu_ready``, ``ctu_nrec``, ``done_*``), with the same rules: a CTU is
+allocated a half at the ``ctu`` handshake, and a finished search is taken in
+the cycle of ``done_valid`` without backpressure. ``ctu_ready`` is high only
+when a half has been allocated to the next CTU, or while ``job_stop`` is high,
+when an offer is taken without a half so that the search can drain. The search unit hands every CTU over, one with no
+search included, so the k-th allocation is CTU k. The other ports are listed
+below.
+
+==================  ===  ===============  ==================================================
+Port                Dir  Width            Use
+==================  ===  ===============  ==================================================
+``prm_refs``        in   2                Number of references
+``prm_low_width``   in   WIDTH_W          WL
+``prm_low_height``  in   HEIGHT_W         HL
+``prm_tag``         in   16               Job tag for the summary
+``ia_*``            out  \-               Halves to the intra estimate, in walk order
+``ir_*``            in   \-               Intra results
+``mw_valid``        out  1                A map beat of two entries
+``mw_ready``        in   1                The writer takes it
+``mw_col``          out  CTU_IDX_W        CTU column of the row
+``mw_row``          out  CTU_IDX_W        CTU row of the row
+``mw_brow``         out  3                Block row inside the CTU
+``mw_beats``        out  3                Beats of this map row, 1 to 4
+``mw_data``         out  AXI_DATA_W       Entries 2b and 2b + 1 of the row in beat b
+``mw_strb``         out  AXI_STRB_W       Strobes, the upper half clear for a lone entry
+``mw_last``         out  1                Last beat of the row
+``sum_valid``       out  1                The summary is complete, held until job_clear
+``sum_data``        out  LA_SUM_BITS      The summary, also taken by the register unit
+==================  ===  ===============  ==================================================
+
+Map rows leave in walk order of CTUs and block-row order inside each, once
+every entry of the CTU is complete. A half is free again when the CTU's last
+map beat has been taken.
+
+Writer
+------
+
+``kme_la_write`` has the ports listed below besides the common ones and the
+AXI4 write channels ``m_axi_aw*``, ``m_axi_w*`` and ``m_axi_b*``.
+
+==================  ===  ===============  ==================================================
+Port                Dir  Width            Use
+==================  ===  ===============  ==================================================
+``prm_ten_bit``     in   1                Bit depth
+``prm_low_width``   in   WIDTH_W          WL
+``prm_low_height``  in   HEIGHT_W         HL
+``prm_out_base``    in   AXI_ADDR_W       ``OUT_BASE``
+``prm_out_pitch``   in   16               ``OUT_PITCH``
+``prm_map_base``    in   AXI_ADDR_W       ``MAP_BASE``
+``prm_map_pitch``   in   16               ``MAP_PITCH``
+``prm_sum_addr``    in   AXI_ADDR_W       ``SUM_ADDR``
+``prm_wr_limit``    in   AXI_LIMIT_W      Write limit
+``cb_*``            \-   \-               Consumer 2 of the current buffer, as the intra
+                                          estimate's
+``mw_*``            in   \-               Map beats from the results unit
+``sum_valid``       in   1                Summary ready
+``sum_data``        in   LA_SUM_BITS      Summary
+``rd_idle``         in   1                The fetch engine has no read in flight and
+                                          none left to issue
+``err_valid``       out  1                First non-OKAY write response, as ``kme_fetch``
+``err_addr``        out  AXI_ADDR_W       Address of the failing burst
+``err_src``         out  SRC_W            ``KME_LA_SRC_LOWRES``, ``_MAP`` or ``_SUMMARY``
+``err_resp``        out  2                The response
+``done``            out  1                The summary's OKAY response was accepted
+==================  ===  ===============  ==================================================
+
+``idle`` of the writer is high when no burst is waiting for its address, its
+data or its response and no tile read is in flight.
 
 Memories
 ========
@@ -227,8 +572,9 @@ Memory                Size                                  Macros
 ====================  ====================================  ===============================
 Reference windows     2 x 256 columns x 128 rows            2 x 32 fakeram7_64x256
 Current CTU slots     4 x 64 x 64 samples                   16 fakeram7_64x256
-Intra line buffer     2,056 samples x 10 bits               to be chosen in the build
-Results store         2 halves x 64 entries                 to be chosen in the build
+Intra line buffer     2,048 samples x 10 bits               3 fakeram7_256x32
+Results store         2 halves x 64 entries                 2 fakeram7_128x64 and a flop
+                                                            array of 2,304 bits
 ====================  ====================================  ===============================
 
 Budget
@@ -241,5 +587,7 @@ about 3,400 cycles per CTU (the integer engine's measured 8x8 figure with two
 references) and 6,100 cycles (its own planned estimate), so 3,500 to 6,300
 cycles per CTU are expected. The current region (65,536 bytes at 10 bits with
 the stripes) takes about 3,300 cycles at the integer engine's read rate, and
-the intra estimate about 600 cycles in parallel with the search. These are
-estimates, and no figure has been measured.
+the intra estimate about 600 cycles in parallel with the search. The intra
+estimate's unit bench measures 574.6 cycles (make test, row
+``unit_la_intra_rate``). The other figures are estimates, and none has been
+measured.

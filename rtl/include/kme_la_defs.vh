@@ -49,6 +49,26 @@
 `define KME_LA_RESULT_WORDS     8
 
 // -----------------------------------------------------------------------------
+// Writer
+// -----------------------------------------------------------------------------
+`define KME_LA_WR_KIND_W        2
+`define KME_LA_WR_LOWRES        2'd0
+`define KME_LA_WR_MAP           2'd1
+`define KME_LA_WR_SUMMARY       2'd2
+// Bursts awaiting a response, the largest write limit of the submit check
+`define KME_LA_WR_RING          32
+`define KME_LA_WR_RING_W        5
+`define KME_LA_WR_LOW_DEPTH     8
+`define KME_LA_WR_MAP_DEPTH     4
+
+// Tag of a lowres tile read
+`define KME_LA_WT_ROW           3:0
+`define KME_LA_WT_HALF          4
+`define KME_LA_WT_ROW_END       5
+`define KME_LA_WT_SHORT         6
+`define KME_LA_WT_CTU_END       7
+
+// -----------------------------------------------------------------------------
 // Packed job entry, as captured at submit
 // -----------------------------------------------------------------------------
 // WIDTH and HEIGHT are the full-resolution picture, LOW_WIDTH and LOW_HEIGHT
@@ -83,5 +103,81 @@
 `define KME_LJ_JOB_TAG_LSB      400
 `define KME_LJ_LOW_WIDTH_LSB    329
 `define KME_LJ_LOW_HEIGHT_LSB   342
+
+// -----------------------------------------------------------------------------
+// Cost-map entry, intra estimate and best choice
+// -----------------------------------------------------------------------------
+`define KME_LA_ENTRY_BITS       128
+`define KME_LA_ENTRY_COST_W     20
+`define KME_LA_ENTRY_COST_NONE  20'hF_FFFF
+`define KME_LA_INTRA_COST_W     16
+`define KME_LA_INTRA_MODE_W     2
+`define KME_LA_BEST_W           2
+`define KME_LA_BLOCK_IDX_W      6
+`define KME_LA_SUM_W            40
+
+`define KME_LE_REF0_COST        19:0
+`define KME_LE_REF0_CAP         20
+`define KME_LE_REF0_EDGE        21
+`define KME_LE_REF0_EARLY       22
+`define KME_LE_REF0_MV_X        31:24
+`define KME_LE_REF1_COST        51:32
+`define KME_LE_REF1_CAP         52
+`define KME_LE_REF1_EDGE        53
+`define KME_LE_REF1_EARLY       54
+`define KME_LE_REF0_MV_Y        63:56
+`define KME_LE_INTRA_COST       83:64
+`define KME_LE_INTRA_MODE       85:84
+`define KME_LE_REF1_MV_X        95:88
+`define KME_LE_BEST_COST        115:96
+`define KME_LE_BEST             117:116
+`define KME_LE_REF1_MV_Y        127:120
+
+`define KME_LA_INTRA_DC         2'd0
+`define KME_LA_INTRA_HOR        2'd1
+`define KME_LA_INTRA_VER        2'd2
+`define KME_LA_INTRA_PLANAR     2'd3
+
+`define KME_LA_BEST_REF0        2'd0
+`define KME_LA_BEST_REF1        2'd1
+`define KME_LA_BEST_INTRA       2'd2
+
+// -----------------------------------------------------------------------------
+// Summary fields
+// -----------------------------------------------------------------------------
+`define KME_LS_INTRA_SUM        39:0
+`define KME_LS_TAG              55:40
+`define KME_LS_STATUS           57:56
+`define KME_LS_REFS             59:58
+`define KME_LS_VALID            63
+`define KME_LS_REF0_SUM         103:64
+`define KME_LS_BLOCKS           127:104
+`define KME_LS_REF1_SUM         167:128
+`define KME_LS_INTRA_BLOCKS     191:168
+`define KME_LS_BEST_SUM         231:192
+
+// -----------------------------------------------------------------------------
+// Current buffer consumers
+// -----------------------------------------------------------------------------
+`define KME_LA_CONSUMERS        3
+`define KME_LA_CB_SEARCH        0
+`define KME_LA_CB_INTRA         1
+`define KME_LA_CB_WRITE         2
+
+// -----------------------------------------------------------------------------
+// Intra estimate
+// -----------------------------------------------------------------------------
+// A tile read's tag holds the tile column and whether the tile is the next
+// tile row, read only for the below-left samples of the lower block row.
+`define KME_LA_IT_TCOL          1:0
+`define KME_LA_IT_NEXT          2
+`define KME_LA_INTRA_FIFO_DEPTH 4
+`define KME_LA_INTRA_LB_WORDS   256
+`define KME_LA_INTRA_LB_ADDR_W  8
+`define KME_LA_INTRA_LB_BANKS   3
+`define KME_LA_INTRA_LB_BANK_W  32
+`define KME_LA_INTRA_PART_W     14
+`define KME_LA_INTRA_DC_W       14
+`define KME_LA_INTRA_RSUM_W     13
 
 `endif
