@@ -225,8 +225,15 @@ def main():
         except (ValueError, OSError) as error:
             runs.append(("badfault", name, str(error), None, None, None, None))
             continue
+        # A fault may name the tasks it is run on, when the other tasks assume
+        # what those tasks prove
+        fault_tasks = fault.get("tasks", "").split()
+        unknown = [t for t in fault_tasks if t not in tasks]
+        if unknown:
+            runs.append(("badfault", name, f"unknown task {', '.join(unknown)} in fault.txt", None, None, None, None))
+            continue
         for task, options in tasks.items():
-            if options["mode"] in ("prove", "bmc"):
+            if options["mode"] in ("prove", "bmc") and (not fault_tasks or task in fault_tasks):
                 label = f"{name}/{task}" if task else name
                 workdir = os.path.join(build, name, "fault_" + (task or "proof"))
                 runs.append(("fault", label, copy, sby_file, task, options, workdir))
