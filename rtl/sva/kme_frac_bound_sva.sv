@@ -9,17 +9,21 @@ module kme_frac_bound_sva (
     input logic                        job_clear,
     input logic                        job_stop,
     input logic [     `KME_FJOB_W-1:0] job_active,
-    input logic                        s_axis_tvalid,
-    input logic                        s_axis_tready,
-    input logic [`KME_AXIS_DATA_W-1:0] s_axis_tdata,
-    input logic                        in_push,
     input logic                        blk_valid,
     input logic                        blk_ready,
+    input logic [                11:0] blk_x,
+    input logic [                11:0] blk_y,
     input logic                        ctu_open,
     input logic                        room_short,
     input logic                        slot_waiting,
     input logic [                 1:0] win_rd_ready,
     input logic                        cb_rd_ready,
+    input logic                        ln_slot,
+    input logic                        ln_round_end,
+    input logic                        ln_final,
+    input logic                        ln_last,
+    input logic [                 1:0] dec_valid,
+    input logic                        bi_valid,
     input logic                        m_axis_tvalid,
     input logic                        m_axis_tready,
     input logic                        m_axis_tlast
@@ -35,8 +39,12 @@ module kme_frac_bound_sva (
   // Per-block issue period and the latency of a block on its own
   localparam int PERIOD_ONE = 14;
   localparam int PERIOD_TWO = 27;
-  localparam int ALONE_ONE = 34;
-  localparam int ALONE_TWO = 49;
+  localparam int ALONE_ONE = 31;
+  localparam int ALONE_TWO = 46;
+
+  // Lane and bi unit latencies from the slot at the lanes
+  localparam int DEC_LAT = 9;
+  localparam int BI_LAT = 10;
 
   bit rst_n_seen = 1'b0;
   bit past_rst_n = 1'b0;
@@ -67,8 +75,7 @@ module kme_frac_bound_sva (
   wire grant_stall = slot_waiting && !(win_rd_ready[0] && (win_rd_ready[1] || !two_ref) && cb_rd_ready);
   wire open_stall = blk_valid && !blk_ready && !ctu_open;
   wire room_stall = blk_valid && !blk_ready && room_short;
-  wire input_stall = s_axis_tvalid && s_axis_tready;
-  wire stall = out_stall || grant_stall || open_stall || room_stall || input_stall;
+  wire stall = out_stall || grant_stall || open_stall || room_stall;
 
   longint cycle;
   longint stalls;
@@ -105,7 +112,47 @@ module kme_frac_bound_sva (
   else $error("a block waited %0d cycles for its CTU to open", OPEN_WAIT_MAX);
 
   // ---------------------------------------------------------------------------
-  // Blocks from the cycle their last record enters the FIFO
+  // Contracts that the bound's proof assumes
+  // ---------------------------------------------------------------------------
+  logic [ DEC_LAT-1:0] dec_pipe;
+  logic [  BI_LAT-1:0] bi_pipe;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dec_pipe <= '0;
+      bi_pipe  <= '0;
+    end else begin
+      dec_pipe <= {dec_pipe[DEC_LAT-2:0], ln_slot && ln_round_end};
+      bi_pipe  <= {bi_pipe[BI_LAT-2:0], ln_slot && ln_final && ln_last};
+    end
+  end
+
+  a_decision_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid == {2{dec_pipe[DEC_LAT-1]}})
+  else $error("lane decisions not %0d cycles after the round end", DEC_LAT);
+
+  a_bi_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) bi_valid == bi_pipe[BI_LAT-1])
+  else $error("bi result not %0d cycles after the final pass's last slot", BI_LAT);
+
+  a_block_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      blk_valid && !blk_ready && !job_clear |=> blk_valid && $stable(blk_x) && $stable(blk_y))
+  else $error("offered block withdrawn or changed before it was taken");
+
+  a_job_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      !job_clear |-> $stable(width) && $stable(height) && $stable(block) && $stable(two_ref))
+  else $error("job parameters changed inside a job");
+
+  a_block_inside :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+      blk_valid && !job_clear |-> width[2:0] == 3'd0 && blk_x < 13'(width) && blk_y < height &&
+      (blk_x & 12'((8 << block) - 1)) == 0 && (blk_y & 12'((8 << block) - 1)) == 0)
+  else $error("block offered outside the picture or off its grid");
+
+  // ---------------------------------------------------------------------------
+  // Blocks from the cycle they are offered at the sequencer's intake
   // ---------------------------------------------------------------------------
   typedef struct {
     longint start;
@@ -119,7 +166,7 @@ module kme_frac_bound_sva (
   // Blocks not yet left, oldest first
   pending_queue_t pending;
 
-  int             in_records;
+  logic           waiting_reg;
   int             out_records;
   longint         owed;
 
@@ -135,6 +182,7 @@ module kme_frac_bound_sva (
   longint         least_slack = -1;
 
   wire            record_out = m_axis_tvalid && m_axis_tready && !m_axis_tlast;
+  wire            blk_new = blk_valid && !waiting_reg && !job_clear && !job_stop && !stopped_reg;
 
   always @(posedge clk) begin
     int     t;
@@ -154,9 +202,9 @@ module kme_frac_bound_sva (
     end
 
     // Queue of blocks
+    waiting_reg <= rst_n && !job_clear && blk_valid && !blk_ready;
     if (!rst_n || job_clear) begin
       pending.delete();
-      in_records  <= 0;
       out_records <= 0;
       owed        <= 0;
       stopped_reg <= 1'b0;
@@ -173,19 +221,14 @@ module kme_frac_bound_sva (
           out_records <= out_records + 1;
         end
       end
-      if (in_push) begin
-        if (!two_ref || in_records == 1) begin
-          t = tiles(int'(s_axis_tdata[43:32]), int'(s_axis_tdata[55:44]));
-          period = two_ref ? 18 * t + PERIOD_TWO : 17 * t + PERIOD_ONE;
-          pending.push_back(
-              '{start: cycle, start_stalls: stalls,
-              budget: owed_next + (two_ref ? 18 * t + ALONE_TWO : 17 * t + ALONE_ONE),
-              period: period});
-          owed_next = owed_next + period;
-          in_records <= 0;
-        end else begin
-          in_records <= in_records + 1;
-        end
+      if (blk_new) begin
+        t = tiles(int'(blk_x), int'(blk_y));
+        period = two_ref ? 18 * t + PERIOD_TWO : 17 * t + PERIOD_ONE;
+        pending.push_back(
+            '{start: cycle, start_stalls: stalls,
+            budget: owed_next + (two_ref ? 18 * t + ALONE_TWO : 17 * t + ALONE_ONE),
+            period: period});
+        owed_next = owed_next + period;
       end
       owed <= owed_next;
     end
@@ -206,17 +249,21 @@ bind kme_frac_top kme_frac_bound_sva u_bound_sva (
     .job_clear    (job_clear),
     .job_stop     (job_stop),
     .job_active   (job_active),
-    .s_axis_tvalid(s_axis_tvalid),
-    .s_axis_tready(s_axis_tready),
-    .s_axis_tdata (s_axis_tdata),
-    .in_push      (u_input.push),
     .blk_valid    (blk_valid),
     .blk_ready    (blk_ready),
+    .blk_x        (blk_x),
+    .blk_y        (blk_y),
     .ctu_open     (u_seq.ctu_valid_reg && u_seq.ctu_open_reg),
     .room_short   (u_seq.room_reg < u_seq.block_need),
     .slot_waiting (u_seq.u_issue.s_valid_reg),
     .win_rd_ready (win_rd_ready),
     .cb_rd_ready  (cb_rd_ready),
+    .ln_slot      (ln_slot),
+    .ln_round_end (ln_round_end),
+    .ln_final     (ln_final),
+    .ln_last      (ln_last),
+    .dec_valid    (dec_valid),
+    .bi_valid     (bi_valid),
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),
     .m_axis_tlast (m_axis_tlast)
