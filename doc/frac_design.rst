@@ -408,20 +408,24 @@ unit.
 Completion Bound
 ================
 
-Every block leaves within a bound counted from the cycle in which its last
-input record enters the input FIFO to the cycle in which the stream takes its
-last record beat. Records leave in block order, so the bound of a block
-includes the blocks pushed before it that have not yet left.
+Every block leaves within a bound counted from the first cycle in which the
+sequencer's intake offers it (``blk_valid`` with the block in the block
+register) to the cycle in which the stream takes its last record beat.
+Records leave in block order, so the bound of a block includes the blocks
+offered before it that have not yet left. The wait of a block's records in the
+record input, from the write of its last record into the input FIFO to the
+block register, is bounded with the record input, and the whole bound of a
+block is the sum of that bound and the one below.
 
 A block of T tiles holds the issue for a period P, and a block that finds the
-engine empty needs a latency A from its push to its last beat. Both are listed
-below in cycles.
+engine empty needs a latency A from the cycle it is offered to its last beat.
+Both are listed below in cycles.
 
 ==========  ==========  ==========
 References  Period P    Latency A
 ==========  ==========  ==========
-1           17T + 14    17T + 34
-2           18T + 27    18T + 49
+1           17T + 14    17T + 31
+2           18T + 27    18T + 46
 ==========  ==========  ==========
 
 The period holds one slot per cycle for 17 slots a tile (18 with the final
@@ -430,39 +434,94 @@ pass), 14 idle cycles from the last slot of round 1 to the first slot of round
 of round) and, with two references, 13 idle cycles before the final pass. The
 next block's round 1 issues right behind the last slot, and its round 2 never
 waits for the tail block, whose records are pushed 15 cycles after its last
-slot while its round 1 and decision take at least 23. The latency adds 6 cycles from the push
-to the first slot, the decision or the bi result after the last slot, and 2
-cycles through the results unit. A 64x64 block with two references has T = 64,
-P = 1,179 and A = 1,201.
+slot while its round 1 and decision take at least 23. The latency adds 3
+cycles from the offer to the first slot (the staging and issue registers), the
+decision or the bi result after the last slot, and 2 cycles through the
+results unit. A 64x64 block with two references has T = 64, P = 1,179 and
+A = 1,198.
 
-The bound of a block is A of the block plus P of every block pushed before it
+The bound of a block is A of the block plus P of every block offered before it
 that has not left, counted in cycles without a stall. A stall is a cycle that
 the environment holds up, and the stalls are listed below with the limit that
-the bound assumes for each.
+the checker asserts for each.
 
 ===========  ========================================================  =================
-Stall        Condition                                                 Assumed limit
+Stall        Condition                                                 Asserted limit
 ===========  ========================================================  =================
 Output       ``m_axis_tvalid`` is high and ``m_axis_tready`` low       4,096 in a row
 Read grant   A slot waits for a window or current buffer port          4,096 in a row
 CTU open     A block waits at the intake and no CTU is open            262,144 in a row
 Output room  A block waits at the intake for output room               Output's limit
-Input        The input stream transfers a beat                         FIFO depth
 ===========  ========================================================  =================
 
 The output room returns as records leave, so its stalls end with those of the
-output. The input FIFO gives writes priority over reads, so every cycle with
-an input transfer is counted. Such a run of transfers ends at the latest when
-the FIFO is full and the input stops. A CTU opens once the fetch engine has loaded
-its current slot and window stripes, which depends on the memory's latency,
-hence the larger limit.
+output. A CTU opens once the fetch engine has loaded its current slot and
+window stripes, which depends on the memory's latency, hence the larger limit.
+The bound holds for stalls of any length, and the limits turn it into a bound
+in cycles.
 
 The checker ``rtl/sva/kme_frac_bound_sva.sv`` is bound to ``kme_frac_top`` in
-the top-level and system benches. It asserts the bound for every block and
-each of the three limits, so a run that breaks an assumption fails. The bound
-is not checked while ``job_stop`` is high, because the sequencer then takes no
-new block and the blocks left in the FIFO never leave. The checker's log line
-gives the blocks checked and the least slack of the run.
+the top-level and system benches. It asserts the bound for every block, the
+three limits and the contracts that the proof below assumes, so a run that
+breaks an assumption fails. The bound is not checked while ``job_stop`` is
+high, because the sequencer then takes no new block and the blocks left in the
+FIFO never leave. The checker's log line gives the blocks checked and the
+least slack of the run.
+
+Proof of the bound
+------------------
+
+``make formal`` proves the bound in ``dv/formal/frac_bound`` for one and for
+two references. The proof takes ``kme_frac_seq`` and ``kme_frac_results`` as
+they are and replaces the lanes and the bi unit by their latency contract. It
+tracks every block from its offer with its tile count and its remaining budget,
+which each cycle without a stall lowers by one, and asserts that the oldest
+block's budget never falls below zero. The stalls are free inputs with no
+limit, and so are the CTU walk, the guards, the read grants, the output ready
+and the trailer command. Each reference count has two tasks:
+
+* The state task proves by k-induction, with a base case of 10 steps and an
+  induction of 4, the invariants that relate the sequencer's registers to the
+  tracked blocks. They tie the issue block's phase, candidate and tile to its
+  remaining count to the last slot, place each round end and final pass in
+  the read and lane pipelines, and count the records in the results unit and
+  the output room.
+* The bound task assumes those invariants and proves by k-induction, with a
+  base case and an induction of 2 steps, that the budget of every block
+  covers its remaining time with no further stall, and hence the bound. The
+  remaining time of a block follows from its place (intake, stage, issue, tail
+  or output) and the records ahead of it.
+
+The cover task reaches, at step 68 with a ready environment, a block that
+leaves with no budget to spare, so the latency A is exact, and a block that
+leaves while another follows it. The planted fault generates slots only into
+an empty slot register, so slots issue every second cycle, and the state tasks
+find it. The bound tasks rest on the state tasks and are not run with the
+fault.
+
+The proof assumes what is listed below, and every assumption is asserted in
+every run of the top-level and system benches.
+
+================================================================  ==================================================
+Assumption                                                        Asserted by
+================================================================  ==================================================
+Both lanes decide 9 cycles after a round's last slot reaches      ``kme_frac_bound_sva.sv`` (a_decision_latency)
+them and at no other time
+The bi unit reports 10 cycles after the final pass's last slot    ``kme_frac_bound_sva.sv`` (a_bi_latency)
+reaches the lanes and at no other time
+An offered block stays, unchanged, until it is taken              ``kme_frac_bound_sva.sv`` (a_block_held)
+A block lies inside the picture on its block grid, and the width  ``kme_frac_bound_sva.sv`` (a_block_inside)
+is a multiple of 8
+The job parameters stay fixed from one frame start to the next    ``kme_frac_bound_sva.sv`` (a_job_held)
+A frame start comes only while the sequencer is idle              ``frac_seq_records_sva.sv`` (a_clear_idle)
+================================================================  ==================================================
+
+The proof starts from reset, which clears the same registers of the
+sequencer and the results unit as a frame start, and has no ``job_stop``,
+under which the checker does not check the bound either. At a frame start the
+lanes hold no round end and no final pass, because the sequencer is idle. The
+tile count of a block is computed from its position and the picture size, and
+the geometry unit's tile grid is proved equal to it.
 
 Synthesis
 =========

@@ -177,14 +177,16 @@ the reset and the next ``job_clear``.
 Formal Proofs
 =============
 
-``make formal`` runs five proofs of this block beside the integer engine's
-with SymbiYosys and bitwuzla. Each is proved by k-induction at full size, each
-has a cover task that must reach its main event, and each has a planted fault
-(its folder's ``fault.txt``), applied to a copy of the RTL, that its proof
-must find. An induction that fails, a cover that is not reached and a fault
-that is missed all fail the target. Every property is written again as a
-concurrent assertion in a checker beside the proof (``<proof>_sva.sv``), which
-the benches named below bind. The input proof's checker stays out of the
+``make formal`` runs six proofs of this block beside the integer engine's
+with SymbiYosys and bitwuzla (yices for the bound proof's cover). Each is
+proved by k-induction at full size, each has a cover task that must reach its
+main event, and each has a planted fault (its folder's ``fault.txt``), applied
+to a copy of the RTL, that its proof must find. An induction that fails, a
+cover that is not reached and a fault that is missed all fail the target.
+Every property is written again as a concurrent assertion in a checker beside
+the proof (``<proof>_sva.sv``), which the benches named below bind. The bound
+proof's property and its assumptions are asserted by the bound checker,
+``rtl/sva/kme_frac_bound_sva.sv``. The input proof's checker stays out of the
 top-level bench, because there a stopped job's block can still wait in the
 block register in the ``job_clear`` cycle, in which the next job's parameters
 already apply.
@@ -216,18 +218,25 @@ frac_records      kme_frac_results   Records leave in push order, none lost or  
 frac_window       kme_frac_seq       Every window read lies in its CTU's words and rows   unit_frac_seq,
                                      and uses only its words, only after the CTU is       frac_top, sys_top
                                      open, and releases follow the CTU's last read
+frac_bound        kme_frac_seq,      Every block leaves within the completion bound of    frac_top, sys_top
+                  kme_frac_results   the design document, counted from its offer at the
+                                     intake in cycles without a stall, with one and with
+                                     two references
 ================  =================  ===================================================  ===================
 
 Together the first four follow a record from the input FIFO to the output
 stream: the input proof up to the block register, the sequencer proof from
 the block register to the record pushes, the pair proof for the bi record's
-tiles and the results proof from the pushes to the stream.
+tiles and the results proof from the pushes to the stream. The bound proof
+gives the time of the same path from the block register on.
 
 The depth of each proof, its planted fault and the time of each task in ``make
 formal`` (JOBS=2, on a machine shared with other runs) are listed below, those
 of frac_seq_records from a run of its folder alone after its fault was
-replaced. The whole target took 11 min 8 s with the integer engine's proofs
-and the earlier fault of frac_seq_records, which alone took 269 s. Times vary
+replaced, and those of frac_bound from a run of the whole target, which took
+11 min 50 s with the integer engine's proofs while two simulations ran beside
+it. The bound proof has two proof tasks for each reference count, listed as
+state and bound, and its fault runs on the state tasks only. Times vary
 with the load of the machine. The proof depth is that of the base case, from
 reset, and the induction length is the number of steps that the induction
 needed. The cover depth is the bound of the cover search.
@@ -247,6 +256,10 @@ frac_records      6      2          30     A record leaves the FIFO while the be
                                            ahead still waits (a_held_level)
 frac_window       5      3          32     A CTU opens while the guard's mid still      26 s, 155 s, 5 s
                                            equals its last word (a_open_intake)
+frac_bound        10, 2  4, 2       70     Slots are generated only into an empty      Two references: 37 s,
+                                           slot register, so they issue every second   30 s, one reference:
+                                           cycle (a_issue_count, a_slot)               56 s, 90 s, cover
+                                                                                       231 s, faults 9 s, 16 s
 ================  =====  =========  =====  ==========================================  ========================
 
 The proofs rest on the abstractions and assumptions below. Each assumption is
@@ -272,19 +285,29 @@ asserted in every run of the benches that bind its checker.
   region, and the stand-in SATD unit gives 1 for each tile. The proof assumes
   that a final slot without ``ln_first`` comes only inside a final pass, which
   ``kme_frac_bi_sva.sv`` asserts at the bi unit's input.
+- The bound proof replaces the lanes and the bi unit by their latency
+  contract and leaves every stall, the CTU walk, the guards and the trailer
+  command free, with no limit on any stall. Its assumptions are listed with
+  the proof in the design document, each with the checker that asserts it.
+  Each reference count has a state task, which proves the invariants that
+  place every block and every record, and a bound task, which assumes those
+  invariants and proves the budgets. The planted fault is therefore run on the
+  state tasks only (the ``tasks`` line of ``fault.txt``), because a bound
+  task under a fault that breaks the invariants it assumes proves nothing. The
+  cover runs with the output and read ports always ready, which shortens its
+  search.
 
 Completion Bound
 ================
 
-The completion bound of the design document is checked in every run of the
-top-level and system benches by ``rtl/sva/kme_frac_bound_sva.sv``, with its
-three environment limits. No proof covers the bound, and the periods and
-latencies behind it are derived from the RTL's stages in the design document.
-The checker's log line gives the blocks checked and the least slack. In the
-top-level and system rows of ``make test-frac`` the checkers saw 83,752 and
-26,337 blocks, with a least slack of 2 and 1 cycles. In frac_codes_a the least
-slack fell on the first block of a job, which finds the engine empty and whose
-latency A counts every stage of its path.
+The completion bound of the design document is proved by ``frac_bound`` and
+checked in every run of the top-level and system benches by
+``rtl/sva/kme_frac_bound_sva.sv``, with its three environment limits and the
+contracts that the proof assumes. The checker's log line gives the blocks
+checked and the least slack. In the top-level and system rows of ``make
+test-frac`` the checkers saw 83,752 and 26,337 blocks, with a least slack of
+0 cycles in both. The least slack falls on a block that finds the engine
+empty, whose latency A the proof's cover shows to be exact.
 
 Mutants
 =======
