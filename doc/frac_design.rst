@@ -492,9 +492,9 @@ and the trailer command. Each reference count has two tasks:
   remaining time of a block follows from its place (intake, stage, issue, tail
   or output) and the records ahead of it.
 
-The cover task reaches, at step 68 with a ready environment, a block that
-leaves with no budget to spare, so the latency A is exact, and a block that
-leaves while another follows it. The planted fault generates slots only into
+The cover tasks reach, with a ready environment, a block that leaves with no
+budget to spare, so the latency A is exact, and a block that leaves while
+another follows it, at step 68 with two references and at step 52 with one. The planted fault generates slots only into
 an empty slot register, so slots issue every second cycle, and the state tasks
 find it. The bound tasks rest on the state tasks and are not run with the
 fault.

@@ -178,7 +178,7 @@ Formal Proofs
 =============
 
 ``make formal`` runs six proofs of this block beside the integer engine's
-with SymbiYosys and bitwuzla (yices for the bound proof's cover). Each is
+with SymbiYosys and bitwuzla (yices for the bound proof's covers). Each is
 proved by k-induction at full size, each has a cover task that must reach its
 main event, and each has a planted fault (its folder's ``fault.txt``), applied
 to a copy of the RTL, that its proof must find. An induction that fails, a
@@ -234,9 +234,9 @@ The depth of each proof, its planted fault and the time of each task in ``make
 formal`` (JOBS=2, on a machine shared with other runs) are listed below, those
 of frac_seq_records from a run of its folder alone after its fault was
 replaced, and those of frac_bound from a run of the whole target, which took
-11 min 50 s with the integer engine's proofs while two simulations ran beside
-it. The bound proof has two proof tasks for each reference count, listed as
-state and bound, and its fault runs on the state tasks only. Times vary
+7 min 12 s with the integer engine's proofs. The bound proof has a state, a
+bound and a cover task for each reference count, listed in that order, and its
+fault runs on the state tasks only. Times vary
 with the load of the machine. The proof depth is that of the base case, from
 reset, and the induction length is the number of steps that the induction
 needed. The cover depth is the bound of the cover search.
@@ -256,10 +256,10 @@ frac_records      6      2          30     A record leaves the FIFO while the be
                                            ahead still waits (a_held_level)
 frac_window       5      3          32     A CTU opens while the guard's mid still      26 s, 155 s, 5 s
                                            equals its last word (a_open_intake)
-frac_bound        10, 2  4, 2       70     Slots are generated only into an empty      Two references: 37 s,
-                                           slot register, so they issue every second   30 s, one reference:
-                                           cycle (a_issue_count, a_slot)               56 s, 90 s, cover
-                                                                                       231 s, faults 9 s, 16 s
+frac_bound        10, 2  4, 2       70, 56 Slots are generated only into an empty      Two references: 14 s,
+                                           slot register, so they issue every second   13 s, 126 s, 5 s, one
+                                           cycle (a_issue_count, a_slot)               reference: 22 s, 34 s,
+                                                                                       92 s, 8 s
 ================  =====  =========  =====  ==========================================  ========================
 
 The proofs rest on the abstractions and assumptions below. Each assumption is
@@ -294,7 +294,7 @@ asserted in every run of the benches that bind its checker.
   invariants and proves the budgets. The planted fault is therefore run on the
   state tasks only (the ``tasks`` line of ``fault.txt``), because a bound
   task under a fault that breaks the invariants it assumes proves nothing. The
-  cover runs with the output and read ports always ready, which shortens its
+  covers run with the output and read ports always ready, which shortens their
   search.
 
 Completion Bound
