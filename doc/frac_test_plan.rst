@@ -256,8 +256,8 @@ frac_records      6      2          30     A record leaves the FIFO while the be
                                            ahead still waits (a_held_level)
 frac_window       5      3          32     A CTU opens while the guard's mid still      26 s, 155 s, 5 s
                                            equals its last word (a_open_intake)
-frac_bound        10, 2  4, 2       70, 56 Slots are generated only into an empty      Two references: 14 s,
-                                           slot register, so they issue every second   13 s, 126 s, 5 s, one
+frac_bound        10, 2  4, 2       70,    Slots are generated only into an empty      Two references: 14 s,
+                                    56     slot register, so they issue every second   13 s, 126 s, 5 s, one
                                            cycle (a_issue_count, a_slot)               reference: 22 s, 34 s,
                                                                                        92 s, 8 s
 ================  =====  =========  =====  ==========================================  ========================
