@@ -48,7 +48,13 @@ unit_frac_input       dv/unit/frac_input               Random record streams for
                                                        record offered in exactly the job_clear cycle
                                                        with the input open and closed, and in the
                                                        first cycle after reset, which must stay on the
-                                                       stream and then be taken by the new job
+                                                       stream and then be taken by the new job.
+                                                       TREADY must equal the model's room rule, except
+                                                       that it may drop for up to 4 cycles in a row
+                                                       while the memory is read, a burst of 100 into an
+                                                       empty FIFO must take at most 101 cycles, and a
+                                                       held block must reach the block register within
+                                                       4 cycles of its last record's beat
 unit_frac_seq         dv/unit/frac_seq                 Slot sequence against an independent computation
                                                        (candidates, skips, clamped origins, selects,
                                                        bases, row masks, tile counts, FEDGE, record
@@ -132,8 +138,6 @@ and records lie in the input FIFO's memory. The rows
 frac_perf_b8_input_wait (records back to back) and frac_burst_b8_input_wait
 (bursts of 128 beats after pauses of 3,000 cycles) print that count with
 the cycles per CTU at 8x8 with two references and fail on any waiting cycle.
-The burst row is a listed known issue, because the sequencer then waits for
-33 cycles in the job.
 
 Every record is compared with the model field by field, and independently
 its SATD is recomputed at the reported vector, its cost from the SATD and the
@@ -177,14 +181,16 @@ the reset and the next ``job_clear``.
 Formal Proofs
 =============
 
-``make formal`` runs five proofs of this block beside the integer engine's
-with SymbiYosys and bitwuzla. Each is proved by k-induction at full size, each
-has a cover task that must reach its main event, and each has a planted fault
-(its folder's ``fault.txt``), applied to a copy of the RTL, that its proof
-must find. An induction that fails, a cover that is not reached and a fault
-that is missed all fail the target. Every property is written again as a
-concurrent assertion in a checker beside the proof (``<proof>_sva.sv``), which
-the benches named below bind. The input proof's checker stays out of the
+``make formal`` runs seven proofs of this block beside the integer engine's
+with SymbiYosys and bitwuzla (yices for the bound proof's covers). Each is
+proved by k-induction at full size, each has a cover task that must reach its
+main event, and each has a planted fault (its folder's ``fault.txt``), applied
+to a copy of the RTL, that its proof must find. An induction that fails, a
+cover that is not reached and a fault that is missed all fail the target.
+Every property is written again as a concurrent assertion in a checker beside
+the proof (``<proof>_sva.sv``), which the benches named below bind. The bound
+proof's property and its assumptions are asserted by the bound checker,
+``rtl/sva/kme_frac_bound_sva.sv``. The input proof's checker stays out of the
 top-level bench, because there a stopped job's block can still wait in the
 block register in the ``job_clear`` cycle, in which the next job's parameters
 already apply.
@@ -197,6 +203,10 @@ Proof             Unit               Property                                   
 frac_input_fifo   kme_frac_input     Records that pass their checks reach the block       unit_frac_input
                                      register in order, none lost or duplicated, at
                                      most 128 held, TREADY low outside a running job
+frac_input_wait   kme_frac_input     While every record of the next block is held and     unit_frac_input,
+                                     the block register is empty, it stays empty for at   frac_top, sys_top
+                                     most 3 cycles in a row, whatever the input stream
+                                     and the sequencer do
 frac_seq_records  kme_frac_seq       Each block taken gives, in order, the uni record of  unit_frac_seq,
                                      reference 0, that of reference 1 and the bi record   frac_top, sys_top
                                      (the last two with two references only), each with
@@ -216,19 +226,26 @@ frac_records      kme_frac_results   Records leave in push order, none lost or  
 frac_window       kme_frac_seq       Every window read lies in its CTU's words and rows   unit_frac_seq,
                                      and uses only its words, only after the CTU is       frac_top, sys_top
                                      open, and releases follow the CTU's last read
+frac_bound        kme_frac_seq,      Every block leaves within the completion bound of    frac_top, sys_top
+                  kme_frac_results   the design document, counted from its offer at the
+                                     intake in cycles without a stall, with one and with
+                                     two references
 ================  =================  ===================================================  ===================
 
 Together the first four follow a record from the input FIFO to the output
 stream: the input proof up to the block register, the sequencer proof from
 the block register to the record pushes, the pair proof for the bi record's
-tiles and the results proof from the pushes to the stream.
+tiles and the results proof from the pushes to the stream. The bound proof
+gives the time of the same path from the block register on.
 
 The depth of each proof, its planted fault and the time of each task in ``make
 formal`` (JOBS=2, on a machine shared with other runs) are listed below, those
 of frac_seq_records from a run of its folder alone after its fault was
-replaced. The whole target took 11 min 8 s with the integer engine's proofs
-and the earlier fault of frac_seq_records, which alone took 269 s. Times vary
-with the load of the machine. The proof depth is that of the base case, from
+replaced, those of the two input proofs from a whole run of 8 min 8 s on the
+present record input, and those of frac_bound from a whole run of 7 min 12 s.
+The bound proof has a state, a bound and a cover task for each reference
+count, listed in that order, and its fault runs on the state tasks only. Times
+vary with the load of the machine. The proof depth is that of the base case, from
 reset, and the induction length is the number of steps that the induction
 needed. The cover depth is the bound of the cover search.
 
@@ -236,8 +253,10 @@ needed. The cover depth is the bound of the cover search.
 Proof             Depth  Induction  Cover  Planted fault (found by)                    Time: proof, cover,
                                                                                        fault
 ================  =====  =========  =====  ==========================================  ========================
-frac_input_fifo   12     3          16     A record bypasses the RAM while an older     24 s, 9 s, 22 s
+frac_input_fifo   12     3          16     A record bypasses the RAM while an older     25 s, 10 s, 28 s
                                            one is still read from it (a_counts)
+frac_input_wait   20     6          20     Reads wait for cycles without a write        8 s, 6 s, 9 s
+                                           (a_latency)
 frac_seq_records  32     4          40     The block under issue takes its position     56 s, 170 s, 5 s
                                            from the input port, not from the staged
                                            block (a_issue_block)
@@ -247,6 +266,10 @@ frac_records      6      2          30     A record leaves the FIFO while the be
                                            ahead still waits (a_held_level)
 frac_window       5      3          32     A CTU opens while the guard's mid still      26 s, 155 s, 5 s
                                            equals its last word (a_open_intake)
+frac_bound        10, 2  4, 2       70,    Slots are generated only into an empty      Two references: 14 s,
+                                    56     slot register, so they issue every second   13 s, 126 s, 5 s, one
+                                           cycle (a_issue_count, a_slot)               reference: 22 s, 34 s,
+                                                                                       92 s, 8 s
 ================  =====  =========  =====  ==========================================  ========================
 
 The proofs rest on the abstractions and assumptions below. Each assumption is
@@ -272,19 +295,29 @@ asserted in every run of the benches that bind its checker.
   region, and the stand-in SATD unit gives 1 for each tile. The proof assumes
   that a final slot without ``ln_first`` comes only inside a final pass, which
   ``kme_frac_bi_sva.sv`` asserts at the bi unit's input.
+- The bound proof replaces the lanes and the bi unit by their latency
+  contract and leaves every stall, the CTU walk, the guards and the trailer
+  command free, with no limit on any stall. Its assumptions are listed with
+  the proof in the design document, each with the checker that asserts it.
+  Each reference count has a state task, which proves the invariants that
+  place every block and every record, and a bound task, which assumes those
+  invariants and proves the budgets. The planted fault is therefore run on the
+  state tasks only (the ``tasks`` line of ``fault.txt``), because a bound
+  task under a fault that breaks the invariants it assumes proves nothing. The
+  covers run with the output and read ports always ready, which shortens their
+  search.
 
 Completion Bound
 ================
 
-The completion bound of the design document is checked in every run of the
-top-level and system benches by ``rtl/sva/kme_frac_bound_sva.sv``, with its
-three environment limits. No proof covers the bound, and the periods and
-latencies behind it are derived from the RTL's stages in the design document.
-The checker's log line gives the blocks checked and the least slack. In the
-top-level and system rows of ``make test-frac`` the checkers saw 83,752 and
-26,337 blocks, with a least slack of 2 and 1 cycles. In frac_codes_a the least
-slack fell on the first block of a job, which finds the engine empty and whose
-latency A counts every stage of its path.
+The completion bound of the design document is proved by ``frac_bound`` and
+checked in every run of the top-level and system benches by
+``rtl/sva/kme_frac_bound_sva.sv``, with its three environment limits and the
+contracts that the proof assumes. The checker's log line gives the blocks
+checked and the least slack. In the top-level and system rows of ``make
+test-frac`` the checkers saw 83,752 and 26,337 blocks, with a least slack of
+0 cycles in both. The least slack falls on a block that finds the engine
+empty, whose latency A the proof's cover shows to be exact.
 
 Mutants
 =======
@@ -414,8 +447,7 @@ integer engine's withdrawn beats and tags.
 
 The hits below were read by the report script from the ``COVER`` lines of
 the simulator's logs of every passing row of ``dv/tests/frac_top.list``, each
-run once on its seed (make test-frac). The log of the listed known issue
-frac_burst_b8_input_wait was left out. Record bins
+run once on its seed (make test-frac). Record bins
 count uni or bi records, tie bins count ties with the winner, trailer bins
 count trailers, code bins count input failures and pressure bins count output
 beats. The bins and their hits are listed below.
@@ -424,10 +456,10 @@ beats. The bins and their hits are listed below.
 Covergroup        Bin                                            Hits  State
 ================  =======================================  ==========  =======
 cg_frac_after     cp_position.waiting                               9  hit
-cg_frac_bi        cp_outcome.above                              58009  hit
-cg_frac_bi        cp_outcome.below                               4593  hit
-cg_frac_bi        cp_outcome.between                             3634  hit
-cg_frac_bi        cp_outcome.equal                                116  hit
+cg_frac_bi        cp_outcome.above                              72607  hit
+cg_frac_bi        cp_outcome.below                               5031  hit
+cg_frac_bi        cp_outcome.between                             3957  hit
+cg_frac_bi        cp_outcome.equal                                117  hit
 cg_frac_clamp     cp_edge.bottom                                  325  hit
 cg_frac_clamp     cp_edge.left                                    284  hit
 cg_frac_clamp     cp_edge.right                                   295  hit
@@ -457,58 +489,58 @@ cg_frac_corner    cp_corner.left_down                              78  hit
 cg_frac_corner    cp_corner.left_up                                79  hit
 cg_frac_corner    cp_corner.right_down                             78  hit
 cg_frac_corner    cp_corner.right_up                               79  hit
-cg_frac_phase     cp_fx.h0                                     118731  hit
-cg_frac_phase     cp_fx.h1                                       4286  hit
-cg_frac_phase     cp_fx.h2                                       7300  hit
-cg_frac_phase     cp_fx.h3                                       4261  hit
-cg_frac_phase     cp_fy.v0                                     120260  hit
-cg_frac_phase     cp_fy.v1                                       3936  hit
-cg_frac_phase     cp_fy.v2                                       6949  hit
-cg_frac_phase     cp_fy.v3                                       3433  hit
-cg_frac_phase     cp_lane.ref0                                  68226  hit
-cg_frac_phase     cp_lane.ref1                                  66352  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v0                   58720  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v1                     246  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v2                     490  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v3                     233  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v0                     395  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v1                     798  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v2                     584  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v3                     630  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v0                     701  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v1                     501  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v2                    2183  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v3                     479  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v0                     593  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v1                     629  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v2                     520  hit
-cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v3                     524  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v0                   58384  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v1                     174  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v2                     350  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v3                     134  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v0                     414  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v1                     514  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v2                     502  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v3                     449  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v0                     683  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v1                     425  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v2                    1839  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v3                     489  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v0                     370  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v1                     649  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v2                     481  hit
-cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v3                     495  hit
+cg_frac_phase     cp_fx.h0                                     148251  hit
+cg_frac_phase     cp_fx.h1                                       4511  hit
+cg_frac_phase     cp_fx.h2                                       7880  hit
+cg_frac_phase     cp_fx.h3                                       4656  hit
+cg_frac_phase     cp_fy.v0                                     150047  hit
+cg_frac_phase     cp_fy.v1                                       4138  hit
+cg_frac_phase     cp_fy.v2                                       7471  hit
+cg_frac_phase     cp_fy.v3                                       3642  hit
+cg_frac_phase     cp_lane.ref0                                  83586  hit
+cg_frac_phase     cp_lane.ref1                                  81712  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v0                   73392  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v1                     257  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v2                     511  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h0_x_v3                     240  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v0                     400  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v1                     820  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v2                     636  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h1_x_v3                     660  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v0                     776  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v1                     552  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v2                    2325  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h2_x_v3                     523  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v0                     731  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v1                     654  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v2                     568  hit
+cg_frac_phase     x_lane_fx_fy.ref0_x_h3_x_v3                     541  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v0                   73147  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v1                     185  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v2                     379  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h0_x_v3                     140  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v0                     431  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v1                     533  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v2                     558  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h1_x_v3                     473  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v0                     727  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v1                     468  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v2                    1961  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h2_x_v3                     548  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v0                     443  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v1                     669  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v2                     533  hit
+cg_frac_phase     x_lane_fx_fy.ref1_x_h3_x_v3                     517  hit
 cg_frac_pressure  cp_cycles.long_run                              100  hit
-cg_frac_pressure  cp_cycles.none                               191522  hit
+cg_frac_pressure  cp_cycles.none                               237603  hit
 cg_frac_pressure  cp_cycles.one                                  7255  hit
 cg_frac_pressure  cp_cycles.short_run                            2708  hit
-cg_frac_pressure  cp_input.full                                190322  hit
-cg_frac_pressure  cp_input.room                                 11263  hit
+cg_frac_pressure  cp_input.full                                191069  hit
+cg_frac_pressure  cp_input.room                                 56597  hit
 cg_frac_pressure  x_cycles_input.long_run_x_full                   43  hit
 cg_frac_pressure  x_cycles_input.long_run_x_room                   57  hit
-cg_frac_pressure  x_cycles_input.none_x_full                   182837  hit
-cg_frac_pressure  x_cycles_input.none_x_room                     8685  hit
+cg_frac_pressure  x_cycles_input.none_x_full                   183584  hit
+cg_frac_pressure  x_cycles_input.none_x_room                    54019  hit
 cg_frac_pressure  x_cycles_input.one_x_full                      5475  hit
 cg_frac_pressure  x_cycles_input.one_x_room                      1780  hit
 cg_frac_pressure  x_cycles_input.short_run_x_full                1967  hit
@@ -523,21 +555,21 @@ cg_frac_reset     cp_queued.one                                     2  hit
 cg_frac_reset     cp_queued.two                                     3  hit
 cg_frac_reset     cp_reads.idle                                     1  hit
 cg_frac_reset     cp_reads.in_flight                                6  hit
-cg_frac_skip      cp_lane.ref0                                  69039  hit
-cg_frac_skip      cp_lane.ref1                                  66788  hit
+cg_frac_skip      cp_lane.ref0                                  84399  hit
+cg_frac_skip      cp_lane.ref1                                  82148  hit
 cg_frac_skip      cp_state.down_set                               635  hit
 cg_frac_skip      cp_state.left_set                               561  hit
-cg_frac_skip      cp_state.none_clear                          133422  hit
+cg_frac_skip      cp_state.none_clear                          164142  hit
 cg_frac_skip      cp_state.right_set                              567  hit
 cg_frac_skip      cp_state.up_set                                 642  hit
 cg_frac_skip      x_lane_state.ref0_x_down_set                    368  hit
 cg_frac_skip      x_lane_state.ref0_x_left_set                    395  hit
-cg_frac_skip      x_lane_state.ref0_x_none_clear                67509  hit
+cg_frac_skip      x_lane_state.ref0_x_none_clear                82869  hit
 cg_frac_skip      x_lane_state.ref0_x_right_set                   395  hit
 cg_frac_skip      x_lane_state.ref0_x_up_set                      372  hit
 cg_frac_skip      x_lane_state.ref1_x_down_set                    267  hit
 cg_frac_skip      x_lane_state.ref1_x_left_set                    166  hit
-cg_frac_skip      x_lane_state.ref1_x_none_clear                65913  hit
+cg_frac_skip      x_lane_state.ref1_x_none_clear                81273  hit
 cg_frac_skip      x_lane_state.ref1_x_right_set                   172  hit
 cg_frac_skip      x_lane_state.ref1_x_up_set                      270  hit
 cg_frac_tags      cp_kind.other                                    13  hit
@@ -555,29 +587,29 @@ cg_frac_tags      x_position_kind.leading_x_trailer                63  hit
 cg_frac_tags      x_position_kind.middle_x_other                    5  hit
 cg_frac_tags      x_position_kind.middle_x_record                  18  hit
 cg_frac_tags      x_position_kind.middle_x_trailer                  9  hit
-cg_frac_tie       cp_kind.center_half                            1268  hit
-cg_frac_tie       cp_kind.center_quarter                         1782  hit
-cg_frac_tie       cp_kind.half_half                               893  hit
-cg_frac_tie       cp_kind.half_quarter                           1521  hit
-cg_frac_tie       cp_kind.quarter_quarter                        1754  hit
+cg_frac_tie       cp_kind.center_half                            1341  hit
+cg_frac_tie       cp_kind.center_quarter                         1937  hit
+cg_frac_tie       cp_kind.half_half                               899  hit
+cg_frac_tie       cp_kind.half_quarter                           1561  hit
+cg_frac_tie       cp_kind.quarter_quarter                        1764  hit
 cg_frac_trailer   cp_status.aborted                                 1  hit
-cg_frac_trailer   cp_status.done                                   74  hit
+cg_frac_trailer   cp_status.done                                   75  hit
 cg_frac_trailer   cp_status.error_input                            13  hit
 cg_frac_trailer   cp_status.error_read                              3  hit
 cg_frac_trailer   cp_status.flushed_input                           1  hit
 cg_frac_trailer   cp_status.flushed_queued                         29  hit
-cg_frac_uni       cp_lane.ref0                                  68226  hit
-cg_frac_uni       cp_lane.ref1                                  66352  hit
-cg_frac_uni       cp_round.center                              117104  hit
-cg_frac_uni       cp_round.half                                  6246  hit
-cg_frac_uni       cp_round.quarter                              11228  hit
-cg_frac_uni       x_lane_round.ref0_x_center                    58720  hit
-cg_frac_uni       x_lane_round.ref0_x_half                       3374  hit
-cg_frac_uni       x_lane_round.ref0_x_quarter                    6132  hit
-cg_frac_uni       x_lane_round.ref1_x_center                    58384  hit
-cg_frac_uni       x_lane_round.ref1_x_half                       2872  hit
-cg_frac_uni       x_lane_round.ref1_x_quarter                    5096  hit
-cg_frac_wait      cp_state.ready                                68322  hit
+cg_frac_uni       cp_lane.ref0                                  83586  hit
+cg_frac_uni       cp_lane.ref1                                  81712  hit
+cg_frac_uni       cp_round.center                              146539  hit
+cg_frac_uni       cp_round.half                                  6679  hit
+cg_frac_uni       cp_round.quarter                              12080  hit
+cg_frac_uni       x_lane_round.ref0_x_center                    73392  hit
+cg_frac_uni       x_lane_round.ref0_x_half                       3612  hit
+cg_frac_uni       x_lane_round.ref0_x_quarter                    6582  hit
+cg_frac_uni       x_lane_round.ref1_x_center                    73147  hit
+cg_frac_uni       x_lane_round.ref1_x_half                       3067  hit
+cg_frac_uni       x_lane_round.ref1_x_quarter                    5498  hit
+cg_frac_wait      cp_state.ready                                83681  hit
 cg_frac_wait      cp_state.waiting                                  0  waived
 cg_frac_withdraw  cp_state.closed                                   1  hit
 cg_frac_withdraw  cp_state.full                                     2  hit
@@ -672,7 +704,7 @@ File                             Lines    Line %    Branches  Branch %
 ==========================  ==========  ========  ==========  ========
 kme_frac_bi.v                      6/6     100.0       26/26     100.0
 kme_frac_hadamard8.v               0/0         -         6/6     100.0
-kme_frac_input.v                 36/36     100.0       56/56     100.0
+kme_frac_input.v                 40/40     100.0       68/68     100.0
 kme_frac_interp.v                  6/6     100.0       54/54     100.0
 kme_frac_interp_fir.v              2/2     100.0       16/16     100.0
 kme_frac_lane.v                  16/16     100.0       46/46     100.0
@@ -683,11 +715,11 @@ kme_frac_seq.v                   17/17     100.0       58/58     100.0
 kme_frac_seq_geom.v                6/6     100.0         6/6     100.0
 kme_frac_seq_issue.v             37/37     100.0       62/62     100.0
 kme_frac_top.v                     0/0         -         6/6     100.0
-Total                          189/189     100.0     402/402     100.0
+Total                          193/193     100.0     414/414     100.0
 ==========================  ==========  ========  ==========  ========
 
-Of the 159 bins, 151 are hit and 8 are waived. The run with two jobs took
-3,629 s of wall time on the shared eight-core machine at a load average of
+Of the 159 bins, 151 are hit and 8 are waived. An earlier run with two jobs,
+before the record input's read-first FIFO, took 3,629 s of wall time on the shared eight-core machine at a load average of
 25 to 50, so its times are upper bounds. Its builds took 6,186 s and its 56
 rows 604 s, summed over benches and rows. The build times of the large
 benches are listed below. A run with eight jobs was not made, because the
@@ -702,11 +734,12 @@ tb_frac_input   \-         \-         1,315 s at ``-O1``, 64.5 s at ``-O0``
                                       in a separate run
 ==============  =========  =========  ===================================
 
-The figures of the table of files and the bins were read with
-``run_coverage.py --merge-only`` on the coverage files of that run, after
-frac_flat had been added and the two reset phase rows left out. frac_flat
-was run on its own with the same binary. The full target has not been run
-again since.
+The figures of the table of files and the bins come from a whole run of
+``make coverage-frac`` with two jobs on the present RTL, which took 7 minutes
+because it reused the benches built by a run 16 minutes before (tb_frac_top
+in 326 s and tb_system in 699 s, beside a layout run). That earlier run failed
+only unit_frac_input_s9, whose bench kept counting a block's wait across a
+frame start, and the bench was corrected before the second run.
 
 Netlist Tests
 =============
@@ -761,8 +794,8 @@ failed on 24,534 flops of the earlier netlist before the one-reference list
 was written.
 
 The figures measured by ``make netsim-frac`` on the netlist of ``make
-synth-frac`` (545,477 cells, 62,226 flops), with the two scenarios run in
-parallel, are listed below. Cycles are counted by the flop checker from the
+synth-frac`` (547,789 cells, 62,279 flops), with the two scenarios run one
+after the other (JOBS=1), are listed below. Cycles are counted by the flop checker from the
 start of the run. Wall times include the build and were taken on a heavily
 loaded shared machine.
 
@@ -770,15 +803,15 @@ loaded shared machine.
 Scenario              Cycles  Wall time  Unknown flops    Result
                                          at the trailer
 ====================  ======  =========  ===============  ======
-netsim_frac_one_ref   54,111  1,076 s    24,396           Pass
-netsim_frac_two_ref   72,335  949 s      1,240            Pass
+netsim_frac_one_ref   54,111  267 s      24,396           Pass
+netsim_frac_two_ref   72,335  189 s      1,240            Pass
 ====================  ======  =========  ===============  ======
 
 Every unknown flop at the trailers was of a listed register without a reset.
 The jobs themselves took 53,672 and 71,874 cycles, as in RTL runs of the
-same plusargs and seeds. The routed netlist of the same synthesized netlist
-(62,061 flops) passed both scenarios, with the same cycle counts and the same
-unknown flops at the trailers, in 157 s and 90 s on a lighter load.
+same plusargs and seeds. The routed netlist of ``make pnr-frac`` from the same synthesized netlist
+(62,114 flops) passed both scenarios, with the same cycle counts and the same
+unknown flops at the trailers, in 269 s and 105 s.
 
 Equivalence Check
 -----------------
@@ -793,31 +826,30 @@ unknown values of its reference as don't care, because the top leaves the
 fetch engine's field inputs open and synthesis ties them low. Its reference
 holds no other unknown value.
 
-The figures measured by ``make equiv-frac`` (17 minutes 50 seconds in all,
-units two at a time with one thread each, on a heavily loaded machine) are
+The figures measured by one run of ``make equiv-frac`` with ``ROUTED`` naming
+the routed netlist of ``make pnr-frac`` (5 minutes 35 seconds in all, units
+two at a time with one thread each, on a machine shared with other runs) are
 listed below.
 
 =====================  =========  ========  ========
 Step                   Wall time  Compared  Result
                                   points
 =====================  =========  ========  ========
-Synthesis by units     314 s      \-        Done
-kme_frac_lane          276 s      1,815     Proved
-kme_window             70 s       11,084    Proved
-kme_frac_bi            49 s       48        Proved
-kme_fetch              34 s       2,383     Proved
-kme_frac_seq           29 s       324       Proved
-kme_cur_buf            27 s       6,815     Proved
-kme_frac_results       26 s       134       Proved
-kme_job_ctrl           15 s       1,365     Proved
-kme_frac_regs          12 s       1,284     Proved
-kme_frac_input         6 s        237       Proved
-kme_frac_top           6 s        19,973    Proved
-Flat netlist           465 s      151,135   Proved
-Routed netlist         24 s       145,971   Proved
+Synthesis by units     77 s       \-        Done
+kme_frac_lane          75 s       1,815     Proved
+kme_window             29 s       11,084    Proved
+kme_frac_bi            17 s       48        Proved
+kme_fetch              16 s       2,383     Proved
+kme_frac_seq           12 s       324       Proved
+kme_cur_buf            18 s       6,815     Proved
+kme_frac_results       7 s        134       Proved
+kme_job_ctrl           8 s        1,365     Proved
+kme_frac_regs          7 s        1,284     Proved
+kme_frac_input         2 s        237       Proved
+kme_frac_top           4 s        19,973    Proved
+Flat netlist           129 s      151,241   Proved
+Routed netlist         47 s       146,077   Proved
 =====================  =========  ========  ========
 
-The routed netlist (62,061 flops) came from the layout of this synthesized
-netlist after the other steps had run, so only its step was run, alone,
-against the flat netlist. A whole run of ``make equiv-frac`` with ``ROUTED``
-has not been made.
+The routed netlist (62,114 flops) came from the layout of this synthesized
+netlist, and its step ran in the same run as the others.
