@@ -259,26 +259,27 @@ with the same skip rule, over two frame pairs of each 352x288 sequence with
 | Cycles per CTU, 16x16, two references, 8 bits, 10 bits | 2,720 | 2,139, 2,271 | make test (frac_perf_b16_8, frac_perf_b16_10) |
 | Cycles per CTU, 8x8, two references, 8 bits, 10 bits | 10,880 | 2,986, 3,106 | make test (frac_perf_b8_8, frac_perf_b8_10) |
 | Cycles per CTU, 8x8, two references, records back to back, and cycles in which the sequencer waited on its input | 10,880 | 2,986, 0 cycles | make test (frac_perf_b8_input_wait) |
-| The same with bursts of 128 records after pauses of 3,000 cycles | 10,880 | 3,209, 33 cycles (listed known issue) | make test (frac_burst_b8_input_wait) |
+| The same with bursts of 128 records after pauses of 3,000 cycles | 10,880 | 3,213, 0 cycles | make test (frac_burst_b8_input_wait) |
 | AXI read traffic against one fetch per sample per CTU row, 3840x256 | 1.15 | 1.013 at 8 bits, 1.007 at 10 bits | make test (frac_perf_*) |
 | Mean refined cost against the exhaustive search, testsrc2 pan, mandelbrot pan, zoom | 1.02 | 1.0016, 1.0033, 1.0028 | make test (frac_quality_*) |
 | Decision latency, issue of a round's last slot to the decision | 20 cycles | 12 cycles | make test (lane checker, unit_frac_lane) |
 | Slot rate while a round issues, every port ready | 1 a cycle | 1.000 (54,336 slots in 54,336 cycles) | make test (frac_seq_rate) |
-| Completion bound of each block, stated in the design document | checked in every run | least slack 2 cycles over 83,752 blocks (top level), 1 cycle over 26,337 blocks (system) | make test (frac bound checker) |
-| Line and branch coverage of the refinement engine's own RTL, unit, top-level and system rows | 90 % | 100.0 % (189 of 189 lines, 402 of 402 branches), no exclusion | make coverage-frac |
+| Completion bound of each block from the sequencer's intake, stated in the design document | proved, and checked in every run | proved by k-induction for one and two references; least slack 0 cycles over 83,752 blocks (top level) and 26,337 blocks (system) | make formal (frac_bound), make test (frac bound checker) |
+| Wait of a complete block in the record input before the sequencer's intake | | at most 3 cycles, proved | make formal (frac_input_wait) |
+| Line and branch coverage of the refinement engine's own RTL, unit, top-level and system rows | 90 % | 100.0 % (193 of 193 lines, 414 of 414 branches), no exclusion | make coverage-frac |
 | Functional cover points of the refinement top-level bench | every bin hit or waived | 159 bins, 151 hit and 8 waived with reasons in the Verilator run (158 hit and 1 waived in the simulator logs of make test-frac) | make coverage-frac |
-| Formal proofs: input FIFO, record order from the sequencer, bi pairing of both lanes' final tiles, result records, window reads and releases | proved | all five proved by k-induction at full size, each cover reached (the window proof's at a CTU release), each planted fault found | make formal |
+| Formal proofs: input FIFO, input wait, record order from the sequencer, bi pairing of both lanes' final tiles, result records, window reads and releases, completion bound | proved | all seven proved by k-induction at full size, each cover reached (the window proof's at a CTU release), each planted fault found, the whole target with the integer engine's proofs in 7 to 8 minutes with two jobs | make formal |
 | Mutant rows 97 to 126, drawn across the refinement engine's units | at most 2 waived, no survivor | 28 killed, 2 proved equivalent (103, 122), no survivor, none waived | make mutants, make mutants-proofs |
-| Setup slack at 333 MHz, slow corner, routed | 0 ps or more | +439.0 ps, TNS 0 | make pnr-frac |
-| Hold slack at the fast corner, routed | 0 ps or more | +11.8 ps, TNS 0 | make pnr-frac |
-| Setup slack at the fast corner, hold slack at the slow corner, routed | 0 ps or more | +1,157.4 ps, +70.3 ps | make pnr-frac |
+| Setup slack at 333 MHz, slow corner, routed | 0 ps or more | +319.6 ps, TNS 0 | make pnr-frac |
+| Hold slack at the fast corner, routed | 0 ps or more | +13.6 ps, TNS 0 | make pnr-frac |
+| Setup slack at the fast corner, hold slack at the slow corner, routed | 0 ps or more | +1,134.1 ps, +81.5 ps | make pnr-frac |
 | Router DRC violations, unrouted nets | 0 | 0, 0 | make pnr-frac |
-| Layout, the whole block | | 580 x 580 um die, 81 macros, 725,093 cells, 62,061 registers, 0.443 utilization outside the macros, 83 minutes of stage time, 9.8 GB | make pnr-frac |
-| Setup slack of the synthesized netlist, layout estimate | | +17 ps | make synth-frac |
-| Cells, registers, area of the synthesized netlist | | 545,477 cells, 62,226 registers, 195,903 um2 | make synth-frac |
-| Equivalence with the RTL: 11 units, the flat synthesized netlist, the routed netlist | proved | all proved, 17 minutes 50 seconds, routed against flat 24 s | make equiv-frac (ROUTED=) |
+| Layout, the whole block | | 580 x 580 um die, 81 macros, 733,533 cells, 62,114 registers, 0.447 utilization outside the macros, 86.5 minutes of stage time, 9.5 GB | make pnr-frac |
+| Setup slack of the synthesized netlist, layout estimate and before buffering | | +112 ps, 0 ps | make synth-frac |
+| Cells, registers, area of the synthesized netlist | | 547,789 cells, 62,279 registers, 196,074 um2 | make synth-frac |
+| Equivalence with the RTL: 11 units, the flat synthesized netlist, the routed netlist | proved | all proved in one run, 5 minutes 35 seconds, routed against flat 47 s | make equiv-frac (ROUTED=) |
 | Gate-level runs from unknown values on the synthesized and the routed netlist: one reference at 16x16, two references at 32x32 | pass | 2 of 2 pass on each, 54,111 and 72,335 cycles | make netsim-frac (NETLIST=) |
-| Tests | | 41 unit, 42 top-level and 15 system tests pass, one top-level test is a listed known issue, model self-test 137 checks | make test |
+| Tests | | 41 unit, 43 top-level and 15 system tests pass, model self-test 137 checks | make test |
 | Lookahead model self-test and register unit rows | | 118 checks pass, 3 unit rows pass | make test (model-test, unit_la_regs*) |
 
 ## Known issues
@@ -335,9 +336,7 @@ The known issues are listed below, each with its reason.
 - `make equiv` proves the flat netlist through a second synthesis that keeps
   ten units in place, because one proof of the flat netlist against the RTL
   had no answer after 38 minutes. `make equiv-frac` does the same with eleven
-  units of the refinement engine. The routed refinement netlist was proved
-  against the flat netlist by that step alone, not by a whole run of make
-  equiv-frac with ROUTED. The refinement engine's netlist runs cover single
+  units of the refinement engine. The refinement engine's netlist runs cover single
   8-bit jobs only, with no 10-bit job, abort, read error or queued job at gate
   level.
 - The integer engine's netlist runs cover only jobs of 16x16 blocks with one
@@ -363,30 +362,30 @@ The known issues are listed below, each with its reason.
   mutants-proofs, outside continuous integration. kme_ram_sp has no live row
   and kme_search_vcost one, because the fixed operator list has no further
   line in either file.
-- The refinement engine's completion bound is stated in its design document
-  and checked in every simulation run, with least slacks of 1 and 2 cycles,
-  but it is not proved. Its environment limits (output stalls and grant waits
-  under 4,096 cycles in a row, a CTU opening within 262,144) are asserted in
-  every run. The frac_window proof reaches its release cover by leaving each
-  block's tile grid free, a sound over-approximation.
-- The refinement engine's input reads its FIFO memory only in cycles without
-  a write, so a burst of records into an empty FIFO after a long pause makes
-  the sequencer wait on its input for 33 cycles in a 240-CTU job
-  (frac_burst_b8_input_wait, listed as known). With records back to back it
-  never waits.
+- The refinement engine's completion bound is proved from the sequencer's
+  intake, with the lanes and the bi unit replaced by their latency contract,
+  which the bound checker asserts in every simulation run. The record input's
+  wait of at most 3 cycles is proved on its own, and the whole bound is the
+  sum of the two, which is argued in the design document but not proved as
+  one property. The proof starts from reset without job_stop or job_clear, and
+  that a frame start while idle clears the same state as reset is argued, not
+  proved. The frac_window proof reaches its release cover by leaving each
+  block's tile grid free, a sound over-approximation. The layout of the
+  refinement engine was made from the record input's text before four assign
+  statements were reordered for formatting, and the equivalence run proved the
+  routed netlist against the final text.
 - The quarter round never waited on the previous block in any run, so its cover
   bin is waived and that wait rests on reasoning. Seven bins of resets in each
   job phase are waived in the Verilator run only, because frac_reset_phases and
   frac_reset_drain_long end in a fault of Verilator 5.052's coroutine runtime;
   both rows pass in the simulator, whose logs show those bins hit.
-- The continuous integration run took 21 min 30 s on eight cores of an
-  otherwise idle machine. Its time on two cores is not known. A run of the
-  same tree with two jobs, held to two cores, took 25 min 8 s for make lint,
-  make test and make test-verilator, and had run 87 of the 244 rows of make
-  coverage 11 minutes later, when it was stopped at the end of the working
-  session. make coverage-frac, make elab, make formal and make mutants were
-  not reached, so the whole run may come near the 120-minute limit of such a
-  machine.
+- With two jobs on two cores, while other work ran on the machine's other six
+  cores, .ci/run passed from a clean clone in 88 min 12 s on the tree before
+  the lookahead engine's units were added, against 21 min 30 s on eight idle
+  cores of the same tree. That is inside the 120-minute limit of a two-core machine but
+  far from the half-hour aim, mostly because the Verilator builds of the
+  top-level benches for make coverage and make coverage-frac and the runs of
+  every top-level row take four times as long on two cores.
 - The three "outside the window" bins of the spatial predictors are waived,
   because a spatial predictor is a neighbor's final vector of the same job,
   which its own search kept inside the same window.
