@@ -243,6 +243,8 @@ Port               Dir  Width            Use
 =================  ===  ===============  ==============================================
 ``release_valid``  in   N                Consumer k has finished with ``release_slot``
 ``release_slot``   in   2N               Slot of each release
+``slot_full``      out  4N               Slot s full and not yet released by consumer k,
+                                         bit 4k + s
 ``rd_valid``       in   N                Tile read request of each consumer
 ``rd_ready``       out  N                Request granted
 ``rd_slot``        in   2N               Slot of each request
@@ -253,6 +255,26 @@ Port               Dir  Width            Use
 ``rs_tag``         out  TAG_W            Tag of the returning tile
 ``rs_tile``        out  TILE_BITS        The tile
 =================  ===  ===============  ==============================================
+
+A fill sets slot s for every consumer, and a release clears it for the
+releasing consumer alone. The slot is free, and the fetch engine may fill it
+again, once the OR of the N groups of ``slot_full`` is low for it. Each
+consumer waits for its own group, so it never takes a slot that it has
+released for the next CTU held in that slot. Each consumer releases CTU k of
+the job from slot k mod 4, in walk order, and only a slot that it holds.
+
+The read port grants one request a cycle. Requests are ranked in round-robin
+order from a pointer that moves past each granted consumer, and a request is
+ready only when no request ranked ahead of it is held. A consumer's
+``rd_valid`` must not depend on its ``rd_ready``. The write side holds the
+port while its FIFO is more than half full, as in the integer engine, so the
+bound is counted in port cycles, the cycles in which the FIFO is at most half
+full. Consumers read only slots that they hold, which have no queued write,
+so every port cycle with a request grants one. A held request is therefore
+granted within N - 1 grants of the other consumers, at its N-th port cycle
+at the latest, which is the third for the lookahead engine. ``kme_cur_buf_sva``
+asserts both counts for every consumer (``a_grant_bound``) and the walk order
+of the releases (``a_release_order``).
 
 Search, predictor and fetch changes
 -----------------------------------

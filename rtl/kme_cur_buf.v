@@ -3,7 +3,9 @@
 // =============================================================================
 `include "kme_defs.vh"
 
-module kme_cur_buf (
+module kme_cur_buf #(
+    parameter CONSUMERS = 1
+) (
     input wire clk,
     input wire rst_n,
     input wire job_clear,
@@ -18,22 +20,22 @@ module kme_cur_buf (
     input  wire [`KME_PAIR_BITS-1:0] wr_data,
 
     // Slot ownership
-    input  wire       fill_done,
-    input  wire [1:0] fill_slot,
-    input  wire       release_valid,
-    input  wire [1:0] release_slot,
-    output wire [3:0] slot_full,
+    input  wire                     fill_done,
+    input  wire [              1:0] fill_slot,
+    input  wire [  CONSUMERS-1:0]   release_valid,
+    input  wire [2*CONSUMERS-1:0]   release_slot,
+    output wire [4*CONSUMERS-1:0]   slot_full,
 
-    // Tile reads from the search controller
-    input  wire                      rd_valid,
-    output wire                      rd_ready,
-    input  wire [               1:0] rd_slot,
-    input  wire [               1:0] rd_trow,
-    input  wire [               1:0] rd_tcol,
-    input  wire [    `KME_TAG_W-1:0] rd_tag,
-    output wire                      rs_valid,
-    output wire [    `KME_TAG_W-1:0] rs_tag,
-    output wire [`KME_TILE_BITS-1:0] rs_tile
+    // Tile reads of the consumers
+    input  wire [           CONSUMERS-1:0] rd_valid,
+    output wire [           CONSUMERS-1:0] rd_ready,
+    input  wire [         2*CONSUMERS-1:0] rd_slot,
+    input  wire [         2*CONSUMERS-1:0] rd_trow,
+    input  wire [         2*CONSUMERS-1:0] rd_tcol,
+    input  wire [CONSUMERS*`KME_TAG_W-1:0] rd_tag,
+    output wire [           CONSUMERS-1:0] rs_valid,
+    output wire [          `KME_TAG_W-1:0] rs_tag,
+    output wire [      `KME_TILE_BITS-1:0] rs_tile
 );
 
   localparam DIM = `KME_TILE_DIM;
@@ -175,8 +177,83 @@ module kme_cur_buf (
     end
   endgenerate
 
-  assign rd_ready = !slot_busy[rd_slot] && (fifo_level_reg <= LEVEL_HALF);
-  assign read_go  = rd_valid && rd_ready;
+  // ---------------------------------------------------------------------------
+  // Read arbitration
+  // ---------------------------------------------------------------------------
+  // Requests are ranked from the round-robin pointer, and a request is ready
+  // only when no request ranked ahead of it is held. A request to a slot with
+  // queued writes keeps its rank and blocks those behind it, so the pointer
+  // never moves past a held request and its wait stays bounded.
+  localparam PTR_W = (CONSUMERS > 1) ? $clog2(CONSUMERS) : 1;
+
+  reg  [          PTR_W-1:0] rr_ptr_reg;
+  wire [      CONSUMERS-1:0] grant;
+  wire                       port_open = (fifo_level_reg <= LEVEL_HALF);
+  reg  [                1:0] pick_slot;
+  reg  [                1:0] pick_trow;
+  reg  [                1:0] pick_tcol;
+  reg  [     `KME_TAG_W-1:0] pick_tag;
+  reg  [          PTR_W-1:0] pick_next;
+  wire [CONSUMERS*PTR_W-1:0] rank;
+
+  integer c;
+
+  genvar k;
+  generate
+    for (k = 0; k < CONSUMERS; k = k + 1) begin : g_arb
+      localparam integer GAP_VALUE = (1 << PTR_W) - CONSUMERS;
+      localparam [PTR_W-1:0] INDEX = k;
+      localparam [PTR_W-1:0] GAP = GAP_VALUE[PTR_W-1:0];
+
+      wire    [PTR_W-1:0] distance = INDEX - rr_ptr_reg;
+      reg                 ahead;
+      integer             d;
+
+      // A pointer past this consumer wraps modulo CONSUMERS
+      if (GAP_VALUE == 0) begin : g_wrap
+        assign rank[k*PTR_W+:PTR_W] = distance;
+      end else begin : g_skip
+        assign rank[k*PTR_W+:PTR_W] = (rr_ptr_reg > INDEX) ? distance - GAP : distance;
+      end
+
+      always @(*) begin
+        ahead = 1'b0;
+        for (d = 0; d < CONSUMERS; d = d + 1) begin
+          if (d != k && rd_valid[d] && rank[d*PTR_W+:PTR_W] < rank[k*PTR_W+:PTR_W]) ahead = 1'b1;
+        end
+      end
+
+      assign rd_ready[k] = !slot_busy[rd_slot[2*k+:2]] && port_open && !ahead;
+    end
+  endgenerate
+
+  assign grant   = rd_valid & rd_ready;
+  assign read_go = (grant != {CONSUMERS{1'b0}});
+
+  always @(*) begin
+    pick_slot = 2'd0;
+    pick_trow = 2'd0;
+    pick_tcol = 2'd0;
+    pick_tag  = {`KME_TAG_W{1'b0}};
+    pick_next = {PTR_W{1'b0}};
+    for (c = 0; c < CONSUMERS; c = c + 1) begin
+      if (grant[c]) begin
+        pick_slot = rd_slot[2*c+:2];
+        pick_trow = rd_trow[2*c+:2];
+        pick_tcol = rd_tcol[2*c+:2];
+        pick_tag  = rd_tag[c*`KME_TAG_W+:`KME_TAG_W];
+        pick_next = (c == CONSUMERS - 1) ? {PTR_W{1'b0}} : c[PTR_W-1:0] + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      rr_ptr_reg <= {PTR_W{1'b0}};
+    end else if (read_go) begin
+      rr_ptr_reg <= pick_next;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Banks, one per row mod 16
@@ -235,8 +312,8 @@ module kme_cur_buf (
     end else begin
       bank_read_reg <= read_go;
       if (read_go) begin
-        bank_addr_reg <= {rd_slot, rd_trow, rd_tcol};
-        bank_tag_reg  <= rd_tag;
+        bank_addr_reg <= {pick_slot, pick_trow, pick_tcol};
+        bank_tag_reg  <= pick_tag;
       end
       rd1_valid_reg <= bank_read_reg;
       if (bank_read_reg) begin
@@ -256,34 +333,71 @@ module kme_cur_buf (
     end
   end
 
-  assign rs_valid = rs_valid_reg;
-  assign rs_tag   = rs_tag_reg;
-  assign rs_tile  = rs_tile_reg;
+  assign rs_tag  = rs_tag_reg;
+  assign rs_tile = rs_tile_reg;
+
+  // Owner of each read in flight
+  generate
+    if (CONSUMERS > 1) begin : g_owner
+      reg [CONSUMERS-1:0] bank_owner_reg;
+      reg [CONSUMERS-1:0] rd1_owner_reg;
+      reg [CONSUMERS-1:0] rs_owner_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          bank_owner_reg <= {CONSUMERS{1'b0}};
+          rd1_owner_reg  <= {CONSUMERS{1'b0}};
+          rs_owner_reg   <= {CONSUMERS{1'b0}};
+        end else begin
+          if (read_go) begin
+            bank_owner_reg <= grant;
+          end
+          if (bank_read_reg) begin
+            rd1_owner_reg <= bank_owner_reg;
+          end
+          if (rd1_valid_reg) begin
+            rs_owner_reg <= rd1_owner_reg;
+          end
+        end
+      end
+
+      assign rs_valid = {CONSUMERS{rs_valid_reg}} & rs_owner_reg;
+    end else begin : g_single
+      assign rs_valid = rs_valid_reg;
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
-  // Slot flags
+  // Slot flags, one set per consumer
   // ---------------------------------------------------------------------------
-  reg [SLOTS-1:0] slot_full_reg;
-  reg [SLOTS-1:0] slot_full_next;
+  // A fill sets the slot for every consumer and each release clears it for
+  // its own consumer, so the slot is free once every consumer has released it.
+  genvar m;
+  generate
+    for (m = 0; m < CONSUMERS; m = m + 1) begin : g_slot
+      reg [SLOTS-1:0] slot_full_reg;
+      reg [SLOTS-1:0] slot_full_next;
 
-  always @(*) begin
-    slot_full_next = slot_full_reg;
-    if (release_valid) begin
-      slot_full_next[release_slot] = 1'b0;
-    end
-    if (fill_done) begin
-      slot_full_next[fill_slot] = 1'b1;
-    end
-  end
+      always @(*) begin
+        slot_full_next = slot_full_reg;
+        if (release_valid[m]) begin
+          slot_full_next[release_slot[2*m+:2]] = 1'b0;
+        end
+        if (fill_done) begin
+          slot_full_next[fill_slot] = 1'b1;
+        end
+      end
 
-  always @(posedge clk) begin
-    if (!rst_n || job_clear) begin
-      slot_full_reg <= {SLOTS{1'b0}};
-    end else begin
-      slot_full_reg <= slot_full_next;
-    end
-  end
+      always @(posedge clk) begin
+        if (!rst_n || job_clear) begin
+          slot_full_reg <= {SLOTS{1'b0}};
+        end else begin
+          slot_full_reg <= slot_full_next;
+        end
+      end
 
-  assign slot_full = slot_full_reg;
+      assign slot_full[SLOTS*m+:SLOTS] = slot_full_reg;
+    end
+  endgenerate
 
 endmodule
