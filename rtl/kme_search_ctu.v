@@ -14,6 +14,7 @@ module kme_search_ctu (
     input wire [`KME_HEIGHT_W-1:0] prm_height,
     input wire [              1:0] prm_block,
     input wire                     prm_two_ref,
+    input wire                     prm_no_ref,
     input wire [    `KME_RX_W-1:0] prm_range_x,
 
     // CTU walk
@@ -186,7 +187,8 @@ module kme_search_ctu (
       slot_ready   = cb_slot_full[slot_reg[e]];
       win0_ready   = (win0_gd_band == row_reg[e]) && (win0_gd_mid > ready_word_reg[e]);
       win1_ready   = (win1_gd_band == row_reg[e]) && (win1_gd_mid > ready_word_reg[e]);
-      ready_now[e] = entry_valid[e] && slot_ready && win0_ready && (!prm_two_ref || win1_ready);
+      ready_now[e] = entry_valid[e] && slot_ready &&
+                     (prm_no_ref || (win0_ready && (!prm_two_ref || win1_ready)));
     end
   end
 
@@ -223,7 +225,7 @@ module kme_search_ctu (
   wire pred_pick = accepted_reg[head_reg] ? other : head_reg;
   wire pred_head = entry_valid[head_reg] && !accepted_reg[head_reg];
   wire pred_other = entry_valid[other] && !accepted_reg[other];
-  wire pred_want = pred_head || pred_other;
+  wire pred_want = (pred_head || pred_other) && !prm_no_ref;
   wire pred_done = pred_valid_reg && pctu_ready;
 
   // ---------------------------------------------------------------------------
@@ -244,9 +246,15 @@ module kme_search_ctu (
   reg retire_drop_next;
 
   wire retire_done = retire_valid_reg && prt_ready;
-  wire retire_start = !retire_valid_reg && (head_done || (head_drop && accepted_reg[head_reg]));
-  wire drop_silent = !retire_valid_reg && head_drop && !accepted_reg[head_reg];
-  wire pop = retire_done || drop_silent;
+  wire retire_start = !prm_no_ref && !retire_valid_reg && (head_done || (head_drop && accepted_reg[head_reg]));
+  wire drop_silent = !prm_no_ref && !retire_valid_reg && head_drop && !accepted_reg[head_reg];
+
+  // A job with no reference searches nothing, so the predictor unit never
+  // sees its CTUs and each one leaves once its half is allocated and its
+  // slot is full. A CTU left under a stop goes without a release.
+  wire skip_release = prm_no_ref && entry_valid[head_reg] && alloc_reg[head_reg] && ready_reg[head_reg];
+  wire skip_drop = prm_no_ref && entry_valid[head_reg] && job_stop && !head_offers && !skip_release;
+  wire pop = retire_done || drop_silent || skip_release || skip_drop;
 
   reg cb_release_reg;
   reg cb_release_next;
@@ -295,7 +303,7 @@ module kme_search_ctu (
     end else if (!offer_valid_reg && offer_want && !job_stop) begin
       offer_valid_next = 1'b1;
       offer_entry_next = offer_pick;
-      offer_nrec_next  = {{(NW - 7) {1'b0}}, offer_blocks} << prm_two_ref;
+      offer_nrec_next  = prm_no_ref ? {NW{1'b0}} : {{(NW - 7) {1'b0}}, offer_blocks} << prm_two_ref;
     end
 
     // Predictor unit handshake
@@ -322,6 +330,14 @@ module kme_search_ctu (
         else gd_release_next = {prm_two_ref, 1'b1};
         if (last_reg[head_reg]) done_next = 1'b1;
       end
+    end
+
+    // Release without a search
+    if (skip_release) begin
+      cb_release_next  = 1'b1;
+      cb_slot_next     = slot_reg[head_reg];
+      row_release_next = row_last_reg[head_reg];
+      done_next        = done_reg || last_reg[head_reg];
     end
 
     // A new CTU starts clean
@@ -404,7 +420,7 @@ module kme_search_ctu (
   genvar h;
   generate
     for (h = 0; h < 2; h = h + 1) begin : g_half
-      assign half_start[h]      = take && (tail == h[0]);
+      assign half_start[h]      = take && !prm_no_ref && (tail == h[0]);
       assign half_open[h]       = entry_valid[h] && alloc_reg[h] && accepted_reg[h] && ready_reg[h];
       assign half_chain[h]      = (count_reg == 2'd2) && (head_reg != h[0]) && (col_reg[h] != 0);
       assign half_cols[4*h+:4]  = cols_reg[h];

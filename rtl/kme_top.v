@@ -541,6 +541,7 @@ module kme_top (
       .prm_cost_table      (job_active[`KME_J_COST]),
       .prm_spatial         (job_active[`KME_J_SPATIAL]),
       .prm_coloc           (job_active[`KME_J_COLOC]),
+      .prm_no_ref          (1'b0),
       .ctu_valid           (search_ctu_valid),
       .ctu_ready           (search_ctu_ready),
       .ctu_col             (search_ctu_col),

@@ -8,6 +8,7 @@ module kme_search_ctu_sva (
     input logic                      rst_n,
     input logic                      job_clear,
     input logic                      job_stop,
+    input logic                      prm_no_ref,
     input logic [               1:0] count_reg,
     input logic                      ctu_valid,
     input logic                      ctu_ready,
@@ -28,6 +29,8 @@ module kme_search_ctu_sva (
     input logic                      head_drop,
     input logic                      retire_done,
     input logic                      drop_silent,
+    input logic                      skip_release,
+    input logic                      skip_drop,
     input logic [               1:0] half_open,
     input logic                      cb_release_valid,
     input logic                      row_release,
@@ -64,7 +67,7 @@ module kme_search_ctu_sva (
 
   a_res_ctu_records :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
-    res_ctu_valid |-> res_ctu_nrec != '0 && res_ctu_nrec <= 128);
+    res_ctu_valid |-> (prm_no_ref ? res_ctu_nrec == '0 : res_ctu_nrec != '0 && res_ctu_nrec <= 128));
 
   a_pctu_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
@@ -100,11 +103,25 @@ module kme_search_ctu_sva (
   a_release_only_after_retire :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
     cb_release_valid || row_release || (gd_release != 2'b00) |-> $past(
-      retire_done && !prt_drop
+      (retire_done && !prt_drop) || skip_release
   ));
 
   a_no_retire_after_done :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear) done |-> !prt_valid);
+
+  // ---------------------------------------------------------------------------
+  // Jobs with no reference
+  // ---------------------------------------------------------------------------
+  a_no_ref_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
+    prm_no_ref |-> !pctu_valid && !prt_valid && half_open == 2'b00 && gd_release == 2'b00);
+
+  a_no_ref_release :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n || job_clear)
+    skip_release |=> cb_release_valid);
+
+  a_no_ref_stop :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) skip_drop |-> job_stop && !skip_release);
 
 endmodule
 

@@ -71,6 +71,8 @@ module kme_search_sva (
     input logic [              11:0] res_done_block_y,
     input logic                      mode_stream_reg,
     input logic [    `KME_CAP_W-1:0] prm_cap,
+    input logic                      prm_no_ref,
+    input logic                      cb_release_valid,
     input logic [    `KME_CTX_N-1:0] ld_valid,
     input logic [    `KME_CTX_N-1:0] ld_grant,
     input logic [    `KME_CTX_N-1:0] ctx_dispatch,
@@ -411,7 +413,7 @@ module kme_search_sva (
       done
   ) |-> $past(
       prt_valid && prt_ready && !prt_drop, 1
-  ));
+  ) || (prm_no_ref && cb_release_valid));
 
   a_done_holds :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) rst_n && done && !job_clear |=> done);

@@ -18,6 +18,7 @@ module tb_search;
   logic [   `KME_WIDTH_W-1:0] prm_width;
   logic [  `KME_HEIGHT_W-1:0] prm_height;
   logic                       prm_two_ref;
+  logic                       prm_no_ref;
   logic [                1:0] prm_block;
   logic [      `KME_RX_W-1:0] prm_range_x;
   logic [      `KME_RY_W-1:0] prm_range_y;
@@ -121,6 +122,7 @@ module tb_search;
       .prm_height          (prm_height),
       .prm_block           (prm_block),
       .prm_two_ref         (prm_two_ref),
+      .prm_no_ref          (prm_no_ref),
       .prm_spatial         (prm_spatial),
       .prm_coloc           (prm_coloc),
       .prm_range_x         (prm_range_x),
@@ -293,6 +295,10 @@ module tb_search;
   int                     cb_reads;
   int                     tile_reads;
   int                     expect_sad = -1;
+  int                     NO_REF = 0;
+  int                     alloc_cycle           [];
+  int                     fill_cycle            [];
+  int                     release_wait_max;
   logic                   pa_pipe_valid;
   logic [`KME_PRED_N-1:0] pa_pipe_avail;
   int                     pa_pipe_x             [ 4];
@@ -327,7 +333,7 @@ module tb_search;
   endfunction
 
   function automatic int ctu_nrec(int k);
-    return ctu_cols(k) * ctu_rows(k) * (TWO_REF + 1);
+    return NO_REF != 0 ? 0 : ctu_cols(k) * ctu_rows(k) * (TWO_REF + 1);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -583,6 +589,7 @@ module tb_search;
       end else if (fill_wait && cycle >= fill_at) begin
         full[s]     = 1'b1;
         slot_ctu[s] = fill_k;
+        fill_cycle[fill_k] = cycle;
         fill_k++;
         fill_wait = 0;
       end
@@ -653,6 +660,7 @@ module tb_search;
              ));
       half_busy[a%2]    = 1;
       half_free_at[a%2] = -1;
+      if (a < nctu) alloc_cycle[a] = cycle;
       allocated++;
     end
     res_ctu_ready <= chance(res_ready_pct) && !half_busy[allocated%2];
@@ -758,7 +766,17 @@ module tb_search;
         fail($sformatf("CTU %0d released slot %0d", k, cb_release_slot));
       for (int i = 0; i < ctu_nrec(k); i++)
       if (!got[k*SLOTS+i]) fail($sformatf("CTU %0d released without record %0d", k, i));
-      if (row_last) begin
+      if (NO_REF != 0 && k < nctu) begin
+        // With no search the slot goes back a few cycles after the later of
+        // the allocation and the fill
+        int since = cycle - ((alloc_cycle[k] > fill_cycle[k]) ? alloc_cycle[k] : fill_cycle[k]);
+        if (alloc_cycle[k] < 0 || fill_cycle[k] < 0)
+          fail($sformatf("CTU %0d released before its allocation or fill", k));
+        else if (since > 4) fail($sformatf("CTU %0d released %0d cycles after it was ready", k, since));
+        if (since > release_wait_max) release_wait_max = since;
+        if (row_release != row_last || gd_release[0] || gd_release[1])
+          fail($sformatf("CTU %0d: expected no guard release and a row release only at a row end", k));
+      end else if (row_last) begin
         if (!row_release || gd_release[0] || gd_release[1])
           fail($sformatf("CTU %0d ends its row: expected a row release alone", k));
       end else begin
@@ -775,6 +793,9 @@ module tb_search;
     end
     if (done !== (released == nctu))
       fail($sformatf("done is %0b with %0d of %0d CTUs released", done, released, nctu));
+    if (NO_REF != 0 && (cb_rd_valid || rd_valid[0] || rd_valid[1] || pq_valid || pctu_valid || prt_valid ||
+                        res_done_valid))
+      fail("activity of a search in a job with no reference");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -792,7 +813,7 @@ module tb_search;
     rows = (H + 63) / 64;
     nctu = cols * rows;
     // A stop or reset point past the job's searches is folded into the job
-    if (end_mode != END_DONE && end_after >= ctu_nrec_total())
+    if (end_mode != END_DONE && NO_REF == 0 && end_after >= ctu_nrec_total())
       end_after = 1 + end_after % (ctu_nrec_total() - 1);
     make_pictures(pic_kind, pan_x, pan_y);
     make_table(table_kind);
@@ -817,6 +838,10 @@ module tb_search;
     half_busy         = '{0, 0};
     half_free_at      = '{-1, -1};
     got               = new[nctu * SLOTS];
+    alloc_cycle       = new[nctu];
+    fill_cycle        = new[nctu];
+    foreach (alloc_cycle[k]) alloc_cycle[k] = -1;
+    foreach (fill_cycle[k]) fill_cycle[k] = -1;
     cb_reads          = 0;
     tile_reads        = 0;
     pred_taken        = 0;
@@ -836,6 +861,7 @@ module tb_search;
     prm_height  <= 12'(H);
     prm_block   <= 2'(BLOCK);
     prm_two_ref <= TWO_REF != 0;
+    prm_no_ref  <= NO_REF != 0;
     prm_spatial <= SPATIAL != 0;
     prm_coloc   <= COLOC != 0;
     prm_range_x <= 7'(RX);
@@ -856,7 +882,8 @@ module tb_search;
     quiet = 0;
     forever begin
       @(posedge clk);
-      if (end_mode == END_STOP && !job_stop && finished >= end_after) job_stop <= 1'b1;
+      if (end_mode == END_STOP && !job_stop && (NO_REF != 0 ? released : finished) >= end_after)
+        job_stop <= 1'b1;
       if (end_mode == END_RESET && finished >= end_after) begin
         rst_n <= 1'b0;
         @(posedge clk);
@@ -904,7 +931,8 @@ module tb_search;
       fail($sformatf(
            "%s: %0d CTUs entered the predictor unit, %0d retired", name, pred_taken, retired));
     if (end_mode == END_DONE) begin
-      if (retired != nctu) fail($sformatf("%s: %0d of %0d CTUs retired", name, retired, nctu));
+      if (retired != (NO_REF != 0 ? 0 : nctu))
+        fail($sformatf("%s: %0d of %0d CTUs retired", name, retired, nctu));
       if (rows_released != rows)
         fail($sformatf("%s: %0d row releases for %0d rows", name, rows_released, rows));
       if (finished != ctu_nrec_total())
@@ -934,6 +962,7 @@ module tb_search;
     // Thresholds are written for 16x16 blocks and follow the block area
     if (early > 1) EARLY = clampi(int'((longint'(early) * N * N) / 256), 2, 8388607);
     TWO_REF = two_ref;
+    NO_REF  = 0;
     SPATIAL = 0;
     COLOC = 0;
     expect_sad = -1;
@@ -995,6 +1024,7 @@ module tb_search;
     prm_height     = 12'd64;
     prm_block      = 2'(BLOCK);
     prm_two_ref    = 1'b0;
+    prm_no_ref     = 1'b0;
     prm_spatial    = 1'b0;
     prm_coloc      = 1'b0;
     prm_range_x    = 7'd8;
@@ -1168,6 +1198,22 @@ module tb_search;
         end
         expect_some("a query out of record order", cover_reorder);
         expect_some("a co-located vector equal to a spatial one", cover_coloc_repeat);
+      end
+      "noref": begin
+        // Pictures of several CTUs with no reference, ended by done and by a stop
+        release_wait_max = 0;
+        for (int j = 0; j < jobs; j++) begin
+          automatic int s = below(8);
+          automatic bit stop = j == jobs - 1;
+          set_job(stop ? 320 : pick_w[s] + 64 * below(3), stop ? 136 : pick_h[s] + 64 * below(2),
+                  pick_rx[below(5)], pick_ry[below(4)], between(1, 32), 0, 0);
+          NO_REF = 1;
+          set_pressure(between(40, 100), between(40, 100), between(20, 100), between(30, 100),
+                       between(30, 100), between(1, 20), between(1, 40), between(1, 20));
+          run_job($sformatf("no reference %0d", j), PIC_NOISE, below(5), 0, 0, stop ? END_STOP : END_DONE,
+                  stop ? 1 + below(3) : 0);
+        end
+        $display("longest release after allocation and fill %0d cycles", release_wait_max);
       end
       "pred_early": begin
         set_job(200, 136, 32, 16, 32, 3000, 1);
