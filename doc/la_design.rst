@@ -292,8 +292,9 @@ empty. Under ``job_stop`` a CTU whose half or slot is missing leaves without
 a release.
 
 ``kme_pred`` gains the parameter ``COLOC``. With ``COLOC`` = 0 its co-located
-and field ports stay in place but are not read, its field outputs are low,
-and the logic behind them is removed by generate. ``kme_fetch`` gains the parameter ``REDUCE`` and the
+and field ports stay in place but are not read, the co-located predictor is
+never available and reads as zero, its field outputs are low, and the
+co-located store and the field writer are removed by generate. ``kme_fetch`` gains the parameter ``REDUCE`` and the
 inputs listed below, which the other engines tie to the values given.
 
 ===================  ===============  ============================================  =================

@@ -3,7 +3,9 @@
 // =============================================================================
 `include "kme_defs.vh"
 
-module kme_pred (
+module kme_pred #(
+    parameter COLOC = 1
+) (
     input wire clk,
     input wire rst_n,
     input wire job_clear,
@@ -164,31 +166,41 @@ module kme_pred (
   // ---------------------------------------------------------------------------
   // Co-located buffer
   // ---------------------------------------------------------------------------
-  // One array per unit, entry index {slot, unit row}
-  wire [`KME_FIELD_ENTRY_W-1:0] coloc_column[0:`KME_FIELD_UNITS-1];
-  wire [3:0] coloc_write_row = {cl_wr_slot, cl_wr_urow};
-  wire [1:0] q_unit_x = q_block_x[5:4];
-  wire [1:0] q_unit_y = q_block_y[5:4];
-  wire [2:0] q_grid_x = q_block_x[5:3];
-  wire [2:0] q_grid_y = q_block_y[5:3];
-  genvar gc;
+  wire [EW-1:0] coloc_entry;
 
   generate
-    for (gc = 0; gc < `KME_FIELD_UNITS; gc = gc + 1) begin : g_coloc
-      reg [`KME_FIELD_ENTRY_W-1:0] entry_reg[0:15];
-      wire [`KME_FIELD_ENTRY_W-1:0] write_entry = cl_wr_data[`KME_FIELD_ENTRY_W*gc+:`KME_FIELD_ENTRY_W];
+    if (COLOC != 0) begin : g_coloc_path
+      // One array per unit, entry index {slot, unit row}
+      wire [`KME_FIELD_ENTRY_W-1:0] coloc_column[0:`KME_FIELD_UNITS-1];
+      wire [3:0] coloc_write_row = {cl_wr_slot, cl_wr_urow};
+      wire [1:0] q_unit_x = q_block_x[5:4];
+      wire [1:0] q_unit_y = q_block_y[5:4];
+      genvar gc;
 
-      always @(posedge clk) begin
-        if (cl_wr_valid) entry_reg[coloc_write_row] <= write_entry;
+      for (gc = 0; gc < `KME_FIELD_UNITS; gc = gc + 1) begin : g_coloc
+        reg [`KME_FIELD_ENTRY_W-1:0] entry_reg[0:15];
+        wire [`KME_FIELD_ENTRY_W-1:0] write_entry = cl_wr_data[`KME_FIELD_ENTRY_W*gc+:`KME_FIELD_ENTRY_W];
+
+        always @(posedge clk) begin
+          if (cl_wr_valid) entry_reg[coloc_write_row] <= write_entry;
+        end
+
+        assign coloc_column[gc] = entry_reg[{q_slot, q_unit_y}];
       end
 
-      assign coloc_column[gc] = entry_reg[{q_slot, q_unit_y}];
+      wire [`KME_FIELD_ENTRY_W-1:0] coloc_unit = coloc_column[q_unit_x];
+
+      assign coloc_entry = q_ref ? coloc_unit[2*EW-1:EW] : coloc_unit[EW-1:0];
+    end else begin : g_no_coloc
+      assign coloc_entry = {EW{1'b0}};
     end
   endgenerate
 
   // ---------------------------------------------------------------------------
   // Query decode
   // ---------------------------------------------------------------------------
+  wire [2:0] q_grid_x = q_block_x[5:3];
+  wire [2:0] q_grid_y = q_block_y[5:3];
   wire lb_write;
   wire q_take = q_valid && q_ready;
 
@@ -231,10 +243,6 @@ module kme_pred (
                                             store_reg[left_index];
   wire [VW-1:0] above_vector = store_reg[above_index];
   wire [VW-1:0] aright_vector = store_reg[aright_index];
-
-  // Co-located entry
-  wire [`KME_FIELD_ENTRY_W-1:0] coloc_unit = coloc_column[q_unit_x];
-  wire [EW-1:0] coloc_entry = q_ref ? coloc_unit[2*EW-1:EW] : coloc_unit[EW-1:0];
 
   // ---------------------------------------------------------------------------
   // Above-vector line buffer
@@ -303,7 +311,7 @@ module kme_pred (
   assign q_avail[`KME_PRED_LEFT]   = avail_left;
   assign q_avail[`KME_PRED_ABOVE]  = avail_above;
   assign q_avail[`KME_PRED_ARIGHT] = avail_aright;
-  assign q_avail[`KME_PRED_COLOC]  = prm_coloc;
+  assign q_avail[`KME_PRED_COLOC]  = (COLOC != 0) && prm_coloc;
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) s1_valid_reg <= 1'b0;
@@ -427,7 +435,9 @@ module kme_pred (
     end
   endgenerate
 
-  kme_pred_retire u_retire (
+  kme_pred_retire #(
+      .COLOC(COLOC)
+  ) u_retire (
       .clk         (clk),
       .rst_n       (rst_n),
       .job_clear   (job_clear),

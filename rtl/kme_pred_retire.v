@@ -3,7 +3,9 @@
 // =============================================================================
 `include "kme_defs.vh"
 
-module kme_pred_retire (
+module kme_pred_retire #(
+    parameter COLOC = 1
+) (
     input wire clk,
     input wire rst_n,
     input wire job_clear,
@@ -137,7 +139,7 @@ module kme_pred_retire (
       write_left_next = rt_drop ? 3'd0 : write_steps;
       step_next       = 2'd0;
       urow_next       = 2'd0;
-      beat_more_next  = !rt_drop && prm_field_wr && !job_stop;
+      beat_more_next  = (COLOC != 0) && !rt_drop && prm_field_wr && !job_stop;
     end
 
     if (writing) begin
@@ -239,66 +241,84 @@ module kme_pred_retire (
   // A unit takes the vector of the block that holds its top-left sample, which
   // in 8x8 mode is the top-left block of the unit. Units past the right edge
   // get no strobe and zero data.
-  reg                           fw_valid_reg;
-  reg     [                1:0] fw_urow_reg;
-  reg     [`KME_AXI_STRB_W-1:0] fw_strb_reg;
-  reg     [`KME_AXI_DATA_W-1:0] fw_data_reg;
+  wire fw_busy;
 
-  reg     [`KME_AXI_STRB_W-1:0] beat_strb;
-  reg     [`KME_AXI_DATA_W-1:0] beat_data;
-  reg     [                2:0] source_cell;
-  reg                           unit_inside;
-  reg     [             VW-1:0] unit_vector0;
-  reg     [             VW-1:0] unit_vector1;
-  reg     [             FV-1:0] ref1_x;
-  reg     [             FV-1:0] ref1_y;
-  integer                       u;
+  generate
+    if (COLOC != 0) begin : g_field
+      reg                           fw_valid_reg;
+      reg     [                1:0] fw_urow_reg;
+      reg     [`KME_AXI_STRB_W-1:0] fw_strb_reg;
+      reg     [`KME_AXI_DATA_W-1:0] fw_data_reg;
 
-  assign fw_free = !fw_valid_reg || fw_ready;
+      reg     [`KME_AXI_STRB_W-1:0] beat_strb;
+      reg     [`KME_AXI_DATA_W-1:0] beat_data;
+      reg     [                2:0] source_cell;
+      reg                           unit_inside;
+      reg     [             VW-1:0] unit_vector0;
+      reg     [             VW-1:0] unit_vector1;
+      reg     [             FV-1:0] ref1_x;
+      reg     [             FV-1:0] ref1_y;
+      integer                       u;
 
-  always @* begin
-    beat_strb = {`KME_AXI_STRB_W{1'b0}};
-    beat_data = {`KME_AXI_DATA_W{1'b0}};
-    for (u = 0; u < UNITS; u = u + 1) begin
-      source_cell = {u[1:0], 1'b0} & grid_mask;
-      unit_inside = {1'b0, col_reg, u[1:0], 4'd0} < prm_width;
-      unit_vector0 = row_vector[{1'b0, source_cell}];
-      unit_vector1 = row_vector[{1'b1, source_cell}];
-      ref1_x = prm_two_ref ? {{(FV - XW) {unit_vector1[XW-1]}}, unit_vector1[XW-1:0]} : {FV{1'b0}};
-      ref1_y = prm_two_ref ? {{(FV - YW) {unit_vector1[VW-1]}}, unit_vector1[VW-1:XW]} : {FV{1'b0}};
-      beat_strb[8*u+:8] = {8{unit_inside}};
-      if (unit_inside) begin
-        beat_data[ENTRY_W*u+:ENTRY_W] = {
-          ref1_y,
-          ref1_x,
-          {{(FV - YW) {unit_vector0[VW-1]}}, unit_vector0[VW-1:XW]},
-          {{(FV - XW) {unit_vector0[XW-1]}}, unit_vector0[XW-1:0]}
-        };
+      assign fw_free = !fw_valid_reg || fw_ready;
+
+      always @* begin
+        beat_strb = {`KME_AXI_STRB_W{1'b0}};
+        beat_data = {`KME_AXI_DATA_W{1'b0}};
+        for (u = 0; u < UNITS; u = u + 1) begin
+          source_cell = {u[1:0], 1'b0} & grid_mask;
+          unit_inside = {1'b0, col_reg, u[1:0], 4'd0} < prm_width;
+          unit_vector0 = row_vector[{1'b0, source_cell}];
+          unit_vector1 = row_vector[{1'b1, source_cell}];
+          ref1_x = prm_two_ref ? {{(FV - XW) {unit_vector1[XW-1]}}, unit_vector1[XW-1:0]} : {FV{1'b0}};
+          ref1_y = prm_two_ref ? {{(FV - YW) {unit_vector1[VW-1]}}, unit_vector1[VW-1:XW]} : {FV{1'b0}};
+          beat_strb[8*u+:8] = {8{unit_inside}};
+          if (unit_inside) begin
+            beat_data[ENTRY_W*u+:ENTRY_W] = {
+              ref1_y,
+              ref1_x,
+              {{(FV - YW) {unit_vector0[VW-1]}}, unit_vector0[VW-1:XW]},
+              {{(FV - XW) {unit_vector0[XW-1]}}, unit_vector0[XW-1:0]}
+            };
+          end
+        end
       end
+
+      always @(posedge clk) begin
+        if (!rst_n || job_clear) fw_valid_reg <= 1'b0;
+        else if (beat_load) fw_valid_reg <= 1'b1;
+        else if (fw_ready) fw_valid_reg <= 1'b0;
+      end
+
+      always @(posedge clk) begin
+        if (beat_load) begin
+          fw_urow_reg <= urow_reg;
+          fw_strb_reg <= beat_strb;
+          fw_data_reg <= beat_data;
+        end
+      end
+
+      assign fw_valid = fw_valid_reg;
+      assign fw_col   = col_reg;
+      assign fw_row   = row_reg;
+      assign fw_urow  = fw_urow_reg;
+      assign fw_strb  = fw_strb_reg;
+      assign fw_data  = fw_data_reg;
+
+      assign fw_busy = fw_valid_reg;
+    end else begin : g_no_field
+      // No beat is ever offered, so fw_ready is not read
+      assign fw_free  = 1'b1;
+      assign fw_busy  = 1'b0;
+      assign fw_valid = 1'b0;
+      assign fw_col   = {`KME_CTU_IDX_W{1'b0}};
+      assign fw_row   = {`KME_CTU_IDX_W{1'b0}};
+      assign fw_urow  = 2'd0;
+      assign fw_strb  = {`KME_AXI_STRB_W{1'b0}};
+      assign fw_data  = {`KME_AXI_DATA_W{1'b0}};
     end
-  end
+  endgenerate
 
-  always @(posedge clk) begin
-    if (!rst_n || job_clear) fw_valid_reg <= 1'b0;
-    else if (beat_load) fw_valid_reg <= 1'b1;
-    else if (fw_ready) fw_valid_reg <= 1'b0;
-  end
-
-  always @(posedge clk) begin
-    if (beat_load) begin
-      fw_urow_reg <= urow_reg;
-      fw_strb_reg <= beat_strb;
-      fw_data_reg <= beat_data;
-    end
-  end
-
-  assign fw_valid = fw_valid_reg;
-  assign fw_col   = col_reg;
-  assign fw_row   = row_reg;
-  assign fw_urow  = fw_urow_reg;
-  assign fw_strb  = fw_strb_reg;
-  assign fw_data  = fw_data_reg;
-
-  assign idle     = !busy_reg && !fw_valid_reg;
+  assign idle = !busy_reg && !fw_busy;
 
 endmodule

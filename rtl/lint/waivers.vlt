@@ -68,3 +68,12 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/kme_frac_top.v" -match "*'cb_rs_tag'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/kme_frac_top.v" -match "*'fin_valid'[1]*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/kme_frac_top.v" -match "*'fin_first'[1]*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/kme_frac_top.v" -match "*'fin_last'[1]*"
+
+// COLOC = 0 removes the predictor unit's co-located store and field writer in
+// the lookahead engine, so their inputs and the slot that indexes the store are
+// unused there.
+lint_off -rule UNUSEDSIGNAL -file "rtl/kme_pred.v" -match "*'q_slot'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/kme_pred.v" -match "*'cl_wr_*'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/kme_pred_retire.v" -match "*'prm_width'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/kme_pred_retire.v" -match "*'prm_two_ref'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/kme_pred_retire.v" -match "*'fw_ready'*"

@@ -3,7 +3,9 @@
 // =============================================================================
 `include "kme_defs.vh"
 
-module tb_pred;
+module tb_pred #(
+    parameter int COLOC = 1
+);
 
   localparam MAX_BC = 512;
   localparam MAX_BR = 288;
@@ -93,7 +95,9 @@ module tb_pred;
   wire [`KME_AXI_DATA_W-1:0] fw_data;
   wire                       idle;
 
-  kme_pred u_dut (
+  kme_pred #(
+      .COLOC(COLOC)
+  ) u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
       .job_clear   (job_clear),
@@ -246,6 +250,7 @@ module tb_pred;
   int unsigned         jobs_run = 0;
   int unsigned         answers_checked = 0;
   int unsigned         beats_checked = 0;
+  int unsigned         field_outputs_seen = 0;
   int unsigned         avail_count              [      4];
   int unsigned         left_column_uses = 0;
   int unsigned         line_above_uses = 0;
@@ -618,6 +623,11 @@ module tb_pred;
     prm_spatial  = spatial;
     prm_coloc    = coloc;
     prm_field_wr = field_wr;
+    // Without the co-located path both enables are driven but must be ignored
+    if (COLOC == 0) begin
+      coloc    = 1'b0;
+      field_wr = 1'b0;
+    end
     job_stop     = 1'b0;
     phase        = skip_clear ? P_RUN : P_CLEAR;
     jobs_run++;
@@ -1110,6 +1120,7 @@ module tb_pred;
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    if (COLOC == 0) $display("tb_pred: kme_pred with COLOC = 0");
 
     for (int job = 0; job < jobs; job++) begin
       plan_job(job);
@@ -1130,6 +1141,8 @@ module tb_pred;
         first_cycle_takes);
 
     if (answers_checked == 0) fail("no answer checked");
+    if (COLOC == 0 && (field_outputs_seen != 0 || beats_checked != 0))
+      fail($sformatf("%0d cycles with a field output set without the co-located path", field_outputs_seen));
     if (scenario == "narrow" && above_in_flight == 0)
       fail("no top-row query while the CTU above was in flight");
     if (scenario == "stop" && stops == 0) fail("no stop");
@@ -1147,6 +1160,15 @@ module tb_pred;
       $error("%0d errors", errors);
     end
     $finish;
+  end
+
+  // Field outputs stay low without the co-located path
+  always @(posedge clk) begin
+    if (COLOC == 0 && rst_n && (fw_valid !== 1'b0 || fw_col !== '0 || fw_row !== '0 || fw_urow !== '0 ||
+                                fw_strb !== '0 || fw_data !== '0 || (a_valid && (a_coloc_x !== '0 ||
+                                                                                 a_coloc_y !== '0)))) begin
+      field_outputs_seen++;
+    end
   end
 
 endmodule
