@@ -31,9 +31,9 @@ check: lint test test-verilator coverage coverage-frac elab formal mutants
 # The refinement engine leaves the fetch engine's field ports open, because
 # FIELD = 0 removes the logic behind them. Its slang run passes only when each
 # warning is waived by name in rtl/lint/slang_frac_waivers.txt, and Verilator
-# waives the same ports in rtl/lint/waivers.vlt. The lookahead engine's list
-# holds only its register unit so far, which has no RAM, so it is linted
-# without the macro models that slang would report as unused.
+# waives the same ports in rtl/lint/waivers.vlt. The lookahead engine leaves
+# open the same fetch ports and the predictor unit's field beats, and its
+# slang run is held to rtl/lint/slang_la_waivers.txt in the same way.
 lint:
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_top \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(RTL_LIST)
@@ -42,9 +42,10 @@ lint:
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(FRAC_LIST)
 	python3 rtl/lint/slang_check.py rtl/lint/slang_frac_waivers.txt -- \
 	  slang --top kme_frac_top -Weverything -f rtl/kme_macros.f -f $(FRAC_LIST)
-	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_regs \
-	  rtl/lint/waivers.vlt -f $(LA_LIST)
-	slang --top kme_la_regs -Weverything -f $(LA_LIST)
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_top \
+	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
+	python3 rtl/lint/slang_check.py rtl/lint/slang_la_waivers.txt -- \
+	  slang --top kme_la_top -Weverything -f rtl/kme_macros.f -f $(LA_LIST)
 
 # -----------------------------------------------------------------------------
 # Tests

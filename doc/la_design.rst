@@ -86,7 +86,7 @@ Port                   Connection
 ``fetch_idle``         Fetch engine idle and no write awaiting its response
 ``fetch_err_*``        The first non-OKAY read or write response, the read first when both
                        come in one cycle
-``search_idle``        Search unit, intra estimate and results unit idle
+``search_idle``        Search unit, predictor unit, intra estimate and results unit idle
 ``search_done``        The summary's OKAY response accepted
 ``trl_ready``          Tied high, because the block has no stream
 ``trl_sent``           ``trl_valid``, so each job's end is recorded in the next cycle

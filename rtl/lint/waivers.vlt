@@ -77,3 +77,14 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/kme_pred.v" -match "*'cl_wr_*'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/kme_pred_retire.v" -match "*'prm_width'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/kme_pred_retire.v" -match "*'prm_two_ref'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/kme_pred_retire.v" -match "*'fw_ready'*"
+
+// The lookahead engine leaves open the fetch engine's field ports and write
+// channels, which FIELD = 0 removes, and the predictor unit's field beats,
+// which COLOC = 0 removes. Its writer owns the write channels.
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'prm_f*'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'prm_coloc'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'m_axi_aw*'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'m_axi_w*'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'m_axi_b*'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'cl_wr_*'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'fw_*'"
