@@ -20,11 +20,11 @@ module kme_cur_buf #(
     input  wire [`KME_PAIR_BITS-1:0] wr_data,
 
     // Slot ownership
-    input  wire                     fill_done,
-    input  wire [              1:0] fill_slot,
-    input  wire [  CONSUMERS-1:0]   release_valid,
-    input  wire [2*CONSUMERS-1:0]   release_slot,
-    output wire [4*CONSUMERS-1:0]   slot_full,
+    input  wire                   fill_done,
+    input  wire [            1:0] fill_slot,
+    input  wire [  CONSUMERS-1:0] release_valid,
+    input  wire [2*CONSUMERS-1:0] release_slot,
+    output wire [4*CONSUMERS-1:0] slot_full,
 
     // Tile reads of the consumers
     input  wire [           CONSUMERS-1:0] rd_valid,
@@ -186,17 +186,17 @@ module kme_cur_buf #(
   // never moves past a held request and its wait stays bounded.
   localparam PTR_W = (CONSUMERS > 1) ? $clog2(CONSUMERS) : 1;
 
-  reg  [          PTR_W-1:0] rr_ptr_reg;
-  wire [      CONSUMERS-1:0] grant;
-  wire                       port_open = (fifo_level_reg <= LEVEL_HALF);
-  reg  [                1:0] pick_slot;
-  reg  [                1:0] pick_trow;
-  reg  [                1:0] pick_tcol;
-  reg  [     `KME_TAG_W-1:0] pick_tag;
-  reg  [          PTR_W-1:0] pick_next;
-  wire [CONSUMERS*PTR_W-1:0] rank;
+  reg     [          PTR_W-1:0] rr_ptr_reg;
+  wire    [      CONSUMERS-1:0] grant;
+  wire                          port_open = (fifo_level_reg <= LEVEL_HALF);
+  reg     [                1:0] pick_slot;
+  reg     [                1:0] pick_trow;
+  reg     [                1:0] pick_tcol;
+  reg     [     `KME_TAG_W-1:0] pick_tag;
+  reg     [          PTR_W-1:0] pick_next;
+  wire    [CONSUMERS*PTR_W-1:0] rank;
 
-  integer c;
+  integer                       c;
 
   genvar k;
   generate

@@ -208,10 +208,10 @@ module kme_la_top (
   // Search to results
   wire                            res_ctu_valid;
   wire                            res_ctu_ready;
-  wire [       `KME_REC_IDX_W:0] res_ctu_nrec;
+  wire [        `KME_REC_IDX_W:0] res_ctu_nrec;
   wire                            res_done_valid;
   wire                            res_done_half;
-  wire [     `KME_REC_IDX_W-1:0] res_done_index;
+  wire [      `KME_REC_IDX_W-1:0] res_done_index;
   wire [                    11:0] res_done_block_x;
   wire [                    11:0] res_done_block_y;
   wire                            res_done_ref;
@@ -281,9 +281,9 @@ module kme_la_top (
   // ---------------------------------------------------------------------------
   // Job fields
   // ---------------------------------------------------------------------------
-  assign prm_refs    = job_active[`KME_LJ_REFS];
+  assign prm_refs = job_active[`KME_LJ_REFS];
   assign prm_two_ref = (prm_refs == 2'd2);
-  assign prm_no_ref  = (prm_refs == 2'd0);
+  assign prm_no_ref = (prm_refs == 2'd0);
 
   // ---------------------------------------------------------------------------
   // Job end and errors
@@ -291,14 +291,14 @@ module kme_la_top (
   // A read error and a write error in one cycle report the read error. The
   // summary's OKAY response is the job's completion, and the block has no
   // stream, so each trailer is taken at once.
-  assign err_valid    = fetch_err_valid | write_err_valid;
-  assign err_addr     = fetch_err_valid ? fetch_err_addr : write_err_addr;
-  assign err_src      = fetch_err_valid ? fetch_err_src : write_err_src;
-  assign err_resp     = fetch_err_valid ? fetch_err_resp : write_err_resp;
-  assign engine_idle  = fetch_idle && write_idle;
-  assign units_idle   = search_idle && pred_idle && intra_idle && results_idle;
-  assign trl_ready    = 1'b1;
-  assign trl_sent     = trl_valid;
+  assign err_valid = fetch_err_valid | write_err_valid;
+  assign err_addr = fetch_err_valid ? fetch_err_addr : write_err_addr;
+  assign err_src = fetch_err_valid ? fetch_err_src : write_err_src;
+  assign err_resp = fetch_err_valid ? fetch_err_resp : write_err_resp;
+  assign engine_idle = fetch_idle && write_idle;
+  assign units_idle = search_idle && pred_idle && intra_idle && results_idle;
+  assign trl_ready = 1'b1;
+  assign trl_sent = trl_valid;
 
   // The fetch engine may refill a slot once no consumer holds it
   assign cb_slot_used = cb_slot_full[4*SEARCH+:4] | cb_slot_full[4*INTRA+:4] | cb_slot_full[4*WRITE+:4];

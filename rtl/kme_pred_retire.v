@@ -305,7 +305,7 @@ module kme_pred_retire #(
       assign fw_strb  = fw_strb_reg;
       assign fw_data  = fw_data_reg;
 
-      assign fw_busy = fw_valid_reg;
+      assign fw_busy  = fw_valid_reg;
     end else begin : g_no_field
       // No beat is ever offered, so fw_ready is not read
       assign fw_free  = 1'b1;

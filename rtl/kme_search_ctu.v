@@ -184,11 +184,12 @@ module kme_search_ctu (
       reg slot_ready;
       reg win0_ready;
       reg win1_ready;
+      reg window_ok;
       slot_ready   = cb_slot_full[slot_reg[e]];
       win0_ready   = (win0_gd_band == row_reg[e]) && (win0_gd_mid > ready_word_reg[e]);
       win1_ready   = (win1_gd_band == row_reg[e]) && (win1_gd_mid > ready_word_reg[e]);
-      ready_now[e] = entry_valid[e] && slot_ready &&
-                     (prm_no_ref || (win0_ready && (!prm_two_ref || win1_ready)));
+      window_ok    = prm_no_ref || (win0_ready && (!prm_two_ref || win1_ready));
+      ready_now[e] = entry_valid[e] && slot_ready && window_ok;
     end
   end
 
