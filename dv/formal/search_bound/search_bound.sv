@@ -130,6 +130,9 @@ module search_bound (
   logic                      idle;
   logic                      done;
 
+  // Every job of these proofs has a reference
+  wire                       prm_no_ref = 1'b0;
+
   kme_search dut (.*);
 
   // ===========================================================================
