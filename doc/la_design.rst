@@ -420,18 +420,21 @@ Search, predictor and fetch changes
 reference, which the other engines tie low. With it high the search unit
 still takes every CTU of the walk into one of its two entries and offers it
 to the results unit, with ``res_ctu_nrec`` zero. The CTU never enters the
-predictor unit or the dispatcher. Once its half is allocated and its slot is
-full, it leaves the entry and its slot is released (``cb_release_valid``)
-within three cycles. A CTU that ends a row also gives its ``row_release``,
-and no guard release is ever given, so the windows stay idle. ``done`` rises
-with the release of the last CTU, and ``idle`` is high once both entries are
-empty. Under ``job_stop`` a CTU whose half or slot is missing leaves without
-a release.
+predictor unit or the dispatcher. CTUs leave in walk order. A CTU's slot is
+released (``cb_release_valid``) two cycles after the later of its allocation
+handshake and the first cycle in which its slot reads full, or in the cycle
+after the release of the CTU ahead of it if that comes later. A CTU that ends
+a row also gives its ``row_release``, and no guard release is ever given, so
+the windows stay idle. ``done`` rises with the release of the last CTU, and
+``idle`` is high once both entries are empty. Under ``job_stop`` a CTU whose
+half or slot is missing leaves without a release.
 
 ``kme_pred`` gains the parameter ``COLOC``. With ``COLOC`` = 0 its co-located
 and field ports stay in place but are not read, the co-located predictor is
 never available and reads as zero, its field outputs are low, and the
-co-located store and the field writer are removed by generate. ``kme_fetch`` gains the parameter ``REDUCE`` and the
+co-located store and the field writer are removed by generate.
+
+``kme_fetch`` gains the parameter ``REDUCE`` and the
 inputs listed below, which the other engines tie to the values given.
 
 ===================  ===============  ============================================  =================
