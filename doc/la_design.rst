@@ -512,7 +512,7 @@ Port                Dir  Width            Use
 ``ia_valid``        in   1                A results half is allocated to the next CTU
 ``ia_ready``        out  1                The intra estimate takes it
 ``ia_half``         in   1                The half
-``cb_slot_full``    in   4                ``slot_full`` of the current buffer
+``cb_slot_full``    in   4                Consumer 1's group of ``slot_full``
 ``cb_rd_*``         \-   \-               Consumer 1 of the current buffer read port
 ``cb_rs_*``         \-   \-               Its returning tiles, ``cb_rs_valid`` its own bit
 ``cb_release_*``    out  \-               Consumer 1's release, after the CTU's last read
