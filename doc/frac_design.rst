@@ -189,15 +189,15 @@ Record Input
 
 ``kme_frac_input`` opens at ``job_clear`` and closes under ``job_stop``, after
 a failure and after a trailer. While open, ``s_axis_tready`` is high when the
-FIFO has room for one more record. It walks the expected sequence of records
-and checks each beat with the job's tag. Records that pass go into a FIFO of
-``KME_FRAC_IN_DEPTH`` entries on a ``kme_ram_sp`` macro, and the unit gathers
-the records of one block into its block output register (``blk_*``),
-reference 1 in the upper half, which is zero with one reference.
-``in_done`` is set when the done trailer passes its checks and stays set until
-``job_clear``. ``in_err_valid`` pulses once with the code and beat index of the
-first failure, and ``in_err_code`` holds the code until ``job_clear``.
-``in_flush`` pulses for a flushed trailer.
+FIFO has room for one more record and its write stage is not full. It walks
+the expected sequence of records and checks each beat with the job's tag.
+Records that pass go into a FIFO of ``KME_FRAC_IN_DEPTH`` entries on a
+``kme_ram_sp`` macro, and the unit gathers the records of one block into its
+block output register (``blk_*``), reference 1 in the upper half, which is
+zero with one reference. ``in_done`` is set when the done trailer passes its
+checks and stays set until ``job_clear``. ``in_err_valid`` pulses once with
+the code and beat index of the first failure, and ``in_err_code`` holds the
+code until ``job_clear``. ``in_flush`` pulses for a flushed trailer.
 
 Job Control
 ===========
@@ -317,30 +317,40 @@ step is a 13-bit addition and comparison on registered values.
 ``s_axis_tready`` is a register, gated by ``job_stop``, ``job_clear`` and the
 reset. It is low in the ``job_clear`` cycle, because the clear would drop a
 beat taken then, so a beat offered in that cycle stays on the stream and the
-new job takes it in the next cycle. It is set in the cycle after
-``job_clear`` and cleared in the cycle after a failing beat or a trailer with
-the job's tag. It is also cleared when the
-occupancy, which counts every record taken and not yet handed to the
-sequencer, reaches ``KME_FRAC_IN_DEPTH``. It never depends on the TVALID or
-TDATA of its own cycle, so a withdrawn beat has no effect. The beat index of
-a failure equals the number of records taken, because every earlier beat with
+new job takes it in the next cycle. It is set in the cycle after ``job_clear``
+and cleared in the cycle after a failing beat or a trailer with the job's tag.
+It is also cleared when the occupancy, which counts every record taken and not
+yet handed to the sequencer, reaches ``KME_FRAC_IN_DEPTH``, and while both
+entries of the write stage are full. It never depends on the TVALID or TDATA
+of its own cycle, so a withdrawn beat has no effect. The beat index of a
+failure equals the number of records taken, because every earlier beat with
 the job's tag passed.
 
 A passing record is packed into a 50-bit entry (block position in 8-sample
-units, vectors, predictors and flags) and is written to a 128x64
-``kme_ram_sp`` in the cycle after it is taken. Writes have priority over
-reads, so a burst is taken at one beat per cycle. The memory is read only in
-cycles without a write, into a two-entry prefetch stage of flops, and a record
-that finds the memory empty goes straight to that stage. The block register
-loads one record per cycle from the prefetch stage, reference 0 into the low
-halves and reference 1 into the high halves, and raises ``blk_valid`` once
-every reference of the block is present. In an input burst longer than the
-prefetch stage and the block register, the next blocks wait for an idle input
-cycle, at worst about 128 cycles once when the FIFO fills and stops the input.
-With records back to back at 8x8 and two references the FIFO stays full and
-the sequencer never waits on the input, and bursts of 128 beats into an empty
-FIFO after pauses of 3,000 cycles make it wait for 33 cycles in a job of 240
-CTUs (make test-frac, rows frac_perf_b8_input_wait and
+units, vectors, predictors and flags) and enters a write stage of two entries
+in the cycle after it is taken. The FIFO memory is a 128x64 ``kme_ram_sp``
+that serves one access a cycle, and reads have priority. The memory is read
+in every cycle in which it holds a record and the two-entry prefetch stage of
+flops has room for one more, a read in flight included. Writes take the other
+cycles, and an entry that finds the memory empty with no read in flight goes
+straight from the write stage to the prefetch stage. A beat taken in a cycle
+in which the memory is read waits in the second entry of the write stage,
+and ready drops in the next cycle while both entries are full. The input
+therefore loses at most one beat for each record read, and takes beats at one
+per cycle while the memory is empty. The occupancy limit still applies to
+every record from its take until the sequencer takes its block, so the
+integer engine sees a FIFO of ``KME_FRAC_IN_DEPTH`` records.
+
+The block register loads one record per cycle from the prefetch stage,
+reference 0 into the low halves and reference 1 into the high halves, and
+raises ``blk_valid`` once every reference of the block is present. While the
+block register is empty and every record of the next block has been taken,
+``blk_valid`` rises within 3 cycles, whatever the input stream does. This is
+the input's share of the completion bound, proved by frac_input_wait
+(``make formal``) and asserted in the unit, top-level and system benches. With
+records back to back at 8x8 and two references, and with bursts of 128 beats
+into an empty FIFO after pauses of 3,000 cycles, the sequencer never waits on
+the input (make test-frac, rows frac_perf_b8_input_wait and
 frac_burst_b8_input_wait).
 ``job_clear`` empties the write stage, the memory pointers, the prefetch
 stage, the block register and the occupancy.
@@ -408,20 +418,24 @@ unit.
 Completion Bound
 ================
 
-Every block leaves within a bound counted from the cycle in which its last
-input record enters the input FIFO to the cycle in which the stream takes its
-last record beat. Records leave in block order, so the bound of a block
-includes the blocks pushed before it that have not yet left.
+Every block leaves within a bound counted from the first cycle in which the
+sequencer's intake offers it (``blk_valid`` with the block in the block
+register) to the cycle in which the stream takes its last record beat.
+Records leave in block order, so the bound of a block includes the blocks
+offered before it that have not yet left. The wait of a block's records in the
+record input, from the write of its last record into the input FIFO to the
+block register, is bounded with the record input, and the whole bound of a
+block is the sum of that bound and the one below.
 
 A block of T tiles holds the issue for a period P, and a block that finds the
-engine empty needs a latency A from its push to its last beat. Both are listed
-below in cycles.
+engine empty needs a latency A from the cycle it is offered to its last beat.
+Both are listed below in cycles.
 
 ==========  ==========  ==========
 References  Period P    Latency A
 ==========  ==========  ==========
-1           17T + 14    17T + 34
-2           18T + 27    18T + 49
+1           17T + 14    17T + 31
+2           18T + 27    18T + 46
 ==========  ==========  ==========
 
 The period holds one slot per cycle for 17 slots a tile (18 with the final
@@ -430,71 +444,127 @@ pass), 14 idle cycles from the last slot of round 1 to the first slot of round
 of round) and, with two references, 13 idle cycles before the final pass. The
 next block's round 1 issues right behind the last slot, and its round 2 never
 waits for the tail block, whose records are pushed 15 cycles after its last
-slot while its round 1 and decision take at least 23. The latency adds 6 cycles from the push
-to the first slot, the decision or the bi result after the last slot, and 2
-cycles through the results unit. A 64x64 block with two references has T = 64,
-P = 1,179 and A = 1,201.
+slot while its round 1 and decision take at least 23. The latency adds 3
+cycles from the offer to the first slot (the staging and issue registers), the
+decision or the bi result after the last slot, and 2 cycles through the
+results unit. A 64x64 block with two references has T = 64, P = 1,179 and
+A = 1,198.
 
-The bound of a block is A of the block plus P of every block pushed before it
+The bound of a block is A of the block plus P of every block offered before it
 that has not left, counted in cycles without a stall. A stall is a cycle that
 the environment holds up, and the stalls are listed below with the limit that
-the bound assumes for each.
+the checker asserts for each.
 
 ===========  ========================================================  =================
-Stall        Condition                                                 Assumed limit
+Stall        Condition                                                 Asserted limit
 ===========  ========================================================  =================
 Output       ``m_axis_tvalid`` is high and ``m_axis_tready`` low       4,096 in a row
 Read grant   A slot waits for a window or current buffer port          4,096 in a row
 CTU open     A block waits at the intake and no CTU is open            262,144 in a row
 Output room  A block waits at the intake for output room               Output's limit
-Input        The input stream transfers a beat                         FIFO depth
 ===========  ========================================================  =================
 
 The output room returns as records leave, so its stalls end with those of the
-output. The input FIFO gives writes priority over reads, so every cycle with
-an input transfer is counted. Such a run of transfers ends at the latest when
-the FIFO is full and the input stops. A CTU opens once the fetch engine has loaded
-its current slot and window stripes, which depends on the memory's latency,
-hence the larger limit.
+output. A CTU opens once the fetch engine has loaded its current slot and
+window stripes, which depends on the memory's latency, hence the larger limit.
+The bound holds for stalls of any length, and the limits turn it into a bound
+in cycles. The record input reads its FIFO memory ahead of writes, so a block
+whose records are all in the FIFO reaches the block register within 3 cycles
+(see Record Input Structure), and an input transfer never holds it back.
 
 The checker ``rtl/sva/kme_frac_bound_sva.sv`` is bound to ``kme_frac_top`` in
-the top-level and system benches. It asserts the bound for every block and
-each of the three limits, so a run that breaks an assumption fails. The bound
-is not checked while ``job_stop`` is high, because the sequencer then takes no
-new block and the blocks left in the FIFO never leave. The checker's log line
-gives the blocks checked and the least slack of the run.
+the top-level and system benches. It asserts the bound for every block, the
+three limits and the contracts that the proof below assumes, so a run that
+breaks an assumption fails. The bound is not checked while ``job_stop`` is
+high, because the sequencer then takes no new block and the blocks left in the
+FIFO never leave. The checker's log line gives the blocks checked and the
+least slack of the run.
+
+Proof of the bound
+------------------
+
+``make formal`` proves the bound in ``dv/formal/frac_bound`` for one and for
+two references. The proof takes ``kme_frac_seq`` and ``kme_frac_results`` as
+they are and replaces the lanes and the bi unit by their latency contract. It
+tracks every block from its offer with its tile count and its remaining budget,
+which each cycle without a stall lowers by one, and asserts that the oldest
+block's budget never falls below zero. The stalls are free inputs with no
+limit, and so are the CTU walk, the guards, the read grants, the output ready
+and the trailer command. Each reference count has two tasks:
+
+* The state task proves by k-induction, with a base case of 10 steps and an
+  induction of 4, the invariants that relate the sequencer's registers to the
+  tracked blocks. They tie the issue block's phase, candidate and tile to its
+  remaining count to the last slot, place each round end and final pass in
+  the read and lane pipelines, and count the records in the results unit and
+  the output room.
+* The bound task assumes those invariants and proves by k-induction, with a
+  base case and an induction of 2 steps, that the budget of every block
+  covers its remaining time with no further stall, and hence the bound. The
+  remaining time of a block follows from its place (intake, stage, issue, tail
+  or output) and the records ahead of it.
+
+The cover tasks reach, with a ready environment, a block that leaves with no
+budget to spare, so the latency A is exact, and a block that leaves while
+another follows it, at step 68 with two references and at step 52 with one. The planted fault generates slots only into
+an empty slot register, so slots issue every second cycle, and the state tasks
+find it. The bound tasks rest on the state tasks and are not run with the
+fault.
+
+The proof assumes what is listed below, and every assumption is asserted in
+every run of the top-level and system benches.
+
+================================================================  ==================================================
+Assumption                                                        Asserted by
+================================================================  ==================================================
+Both lanes decide 9 cycles after a round's last slot reaches      ``kme_frac_bound_sva.sv`` (a_decision_latency)
+them and at no other time
+The bi unit reports 10 cycles after the final pass's last slot    ``kme_frac_bound_sva.sv`` (a_bi_latency)
+reaches the lanes and at no other time
+An offered block stays, unchanged, until it is taken              ``kme_frac_bound_sva.sv`` (a_block_held)
+A block lies inside the picture on its block grid, and the width  ``kme_frac_bound_sva.sv`` (a_block_inside)
+is a multiple of 8
+The job parameters stay fixed from one frame start to the next    ``kme_frac_bound_sva.sv`` (a_job_held)
+A frame start comes only while the sequencer is idle              ``frac_seq_records_sva.sv`` (a_clear_idle)
+================================================================  ==================================================
+
+The proof starts from reset, which clears the same registers of the
+sequencer and the results unit as a frame start, and has no ``job_stop``,
+under which the checker does not check the bound either. At a frame start the
+lanes hold no round end and no final pass, because the sequencer is idle. The
+tile count of a block is computed from its position and the picture size, and
+the geometry unit's tile grid is proved equal to it.
 
 Synthesis
 =========
 
 ``make synth-frac`` synthesizes ``kme_frac_top`` at the slow corner of ASAP7
 with the SRAM macros, against the 3.0 ns clock and the port delays of
-``syn/kme.sdc``. The netlist has 545,477 cells, 62,226 registers and an area
-of 195,903 um2, and it meets the clock by 17 ps by the layout estimate and
+``syn/kme.sdc``. The netlist has 547,789 cells, 62,279 registers and an area
+of 196,074 um2, and it meets the clock by 112 ps by the layout estimate and
 with no failing path before buffering. The two interpolators take most of the
 cells. The ten worst paths of the estimate are listed below.
 
 =====  ======  ======  ===================================================  ===================================================
 Slack  Cells   Fanout  Start                                                End
 =====  ======  ======  ===================================================  ===================================================
-17     36      70      g_lane[1].u_lane.u_interp.copy_y_s2_reg              g_lane[1].u_lane.u_interp.int_reg[201]
-17     36      70      g_lane[1].u_lane.u_interp.copy_y_s2_reg              g_lane[1].u_lane.u_interp.int_reg[881]
-17     38      101     g_lane[1].u_lane.u_interp.copy_y_s2_reg              g_lane[1].u_lane.u_interp.int_reg[202]
-18     38      101     g_lane[1].u_lane.u_interp.copy_y_s2_reg              g_lane[1].u_lane.u_interp.int_reg[882]
-789    13      38      u_fetch.u_rd.beat_id_reg[2]                          m_axi_rready
-1306   2       1       u_regs.irq_reg                                       irq
-1455   3       16      u_regs.w_held_reg                                    s_axil_wready
-1510   2       22      u_job_ctrl.clear_reg                                 s_axis_tready
-1663   16      15      s_axil_awaddr[2]                                     u_regs.cost_reg[487]
-1664   16      15      s_axil_awaddr[2]                                     u_regs.cost_reg[483]
+112    38      228     g_lane[0].u_lane.u_interp.half_x_s1_reg              g_lane[0].u_lane.u_interp.inter_reg[127]
+114    40      158     g_lane[0].u_lane.u_interp.half_x_s1_reg              g_lane[0].u_lane.u_interp.inter_reg[1759]
+119    37      228     g_lane[0].u_lane.u_interp.half_x_s1_reg              g_lane[0].u_lane.u_interp.inter_reg[15]
+121    32      319     g_lane[1].u_lane.u_interp.half_x_s1_reg              g_lane[1].u_lane.u_interp.inter_reg[1454]
+827    12      61      u_fetch.u_rd.beat_id_reg[3]                          m_axi_rready
+1305   2       1       u_regs.irq_reg                                       irq
+1472   2       25      u_job_ctrl.clear_reg                                 s_axis_tready
+1480   3       16      u_regs.w_held_reg                                    s_axil_wready
+1680   13      26      s_axil_araddr[5]                                     u_regs.r_data_reg[1]
+1690   13      26      s_axil_araddr[5]                                     u_regs.r_data_reg[5]
 =====  ======  ======  ===================================================  ===================================================
 
 Slack is in picoseconds. No path misses the clock, so none was pipelined
-further. The four tight paths run from the vertical filter's phase decode
-register, whose fanout of about 100 the layout would buffer, through the
-carry-save tree of the vertical filter into the intermediate prediction.
-Replicating that register per column group is the first step if the layout
-misses there.
+further. The four tight paths run from the horizontal filter's half-phase
+register, whose fanout of 150 to 320 the layout would buffer, through the
+horizontal filter into the intermediate rows. Replicating that register per
+column group is the first step if the layout misses there.
 
 Layout
 ======
@@ -520,9 +590,9 @@ Hold margin after routing     5 ps, on extracted wires
 
 The die is the integer engine's, because the macros (about 152,000 um2 with
 their halos) and the cells (about 71,000 um2 before buffering) take about the
-same area as there. Hold repair after clock tree synthesis added 113,678
-buffers for 57,352 ends that missed the margin, and the repair after global
-routing added 3,938 more.
+same area as there. Hold repair after clock tree synthesis added 115,512
+buffers for 57,430 ends that missed the margin, and the repair after global
+routing added 10,448 more for 1,964 ends.
 
 The figures of the routed layout are listed below. Each was measured by
 ``make pnr-frac`` and is printed by ``syn/layout_summary.py``.
@@ -530,17 +600,19 @@ The figures of the routed layout are listed below. Each was measured by
 ============================================  ==============  ============================
 Figure                                        Target          Measured
 ============================================  ==============  ============================
-Setup slack, slow corner, routed              0 ps or more    +439.0 ps, TNS 0
-Hold slack, fast corner, routed               0 ps or more    +11.8 ps, TNS 0
-Setup slack at the fast, hold at the slow     0 ps or more    +1157.4 ps, +70.3 ps
+Setup slack, slow corner, routed              0 ps or more    +319.6 ps, TNS 0
+Hold slack, fast corner, routed               0 ps or more    +13.6 ps, TNS 0
+Setup slack at the fast, hold at the slow     0 ps or more    +1134.1 ps, +81.5 ps
 Router DRC violations, unrouted nets          0               0, 0
-Cells (without fill, decap, tap), registers                   725,093, 62,061
-Cell area, utilization outside the macros                     88,579 um2, 0.443
-Stage time, peak memory                                       83.3 minutes, 9.8 GB
+Cells (without fill, decap, tap), registers                   733,533, 62,114
+Cell area, utilization outside the macros                     89,285 um2, 0.447
+Stage time, peak memory                                       86.5 minutes, 9.5 GB
 ============================================  ==============  ============================
 
-The worst setup path runs from the stream input (``s_axis_tdata``) to the
-input FIFO's write entry, and the interpolator's phase decode paths are not
-among the five worst. Global routing ended with 0.1 % of the die above its
-track capacity, which detailed routing cleared. The stage time was taken
-on eight cores shared with other runs.
+Four of the five worst setup paths run from the stream input
+(``s_axis_tdata``) to the record input's error code and ready registers, the
+fifth ends at the register port's write data, and the interpolator's paths are
+not among them. Global routing ended
+with 1,981 tracks above capacity on 1,955 gcell edges, which detailed routing
+cleared. The stage time was taken on four threads of a machine shared with
+other runs.
