@@ -10,6 +10,7 @@ include tools/tools.mk
 RTL_LIST       := rtl/kme.f
 FRAC_LIST      := rtl/kme_frac.f
 LA_LIST        := rtl/kme_la.f
+LA_MACROS      := rtl/macros/fakeram7_64x256.v
 UNIT_LIST      := $(sort $(wildcard dv/tests/unit_*.list))
 TOP_LIST       := dv/tests/top.list
 FRAC_TOP_LIST  := dv/tests/frac_top.list
@@ -32,8 +33,9 @@ check: lint test test-verilator coverage coverage-frac elab formal mutants
 # FIELD = 0 removes the logic behind them. Its slang run passes only when each
 # warning is waived by name in rtl/lint/slang_frac_waivers.txt, and Verilator
 # waives the same ports in rtl/lint/waivers.vlt. The lookahead engine's list
-# holds only its register unit so far, which has no RAM, so it is linted
-# without the macro models that slang would report as unused.
+# holds its register unit and the fetch engine so far, whose reducing current
+# path (REDUCE = 1, FIELD = 0) is linted as a top of its own. Its one macro
+# model is given alone, because slang reports the others as unused.
 lint:
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_top \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(RTL_LIST)
@@ -44,7 +46,10 @@ lint:
 	  slang --top kme_frac_top -Weverything -f rtl/kme_macros.f -f $(FRAC_LIST)
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_regs \
 	  rtl/lint/waivers.vlt -f $(LA_LIST)
-	slang --top kme_la_regs -Weverything -f $(LA_LIST)
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_fetch -GFIELD=0 -GREDUCE=1 \
+	  rtl/lint/waivers.vlt $(LA_MACROS) -f $(LA_LIST)
+	slang --top kme_la_regs --top kme_fetch -G FIELD=0 -G REDUCE=1 -Weverything \
+	  $(LA_MACROS) -f $(LA_LIST)
 
 # -----------------------------------------------------------------------------
 # Tests

@@ -184,15 +184,27 @@ shares nothing with the read side, so a read never waits behind a write.
 
 The modules of the unit are listed below.
 
-==================  ==========================================================
-Module              Function
-==================  ==========================================================
-kme_fetch_cur       Current CTU walk, co-located reads, slot fills
-kme_fetch_band      Band walk of one reference, stripe claims and lands
-kme_fetch_ar        Arbitration, free ID list, descriptor table, read limit
-kme_fetch_rd        R beats to write entries, edge fill, 10-bit masking
-kme_fetch_field     Field beats to AW and W, response count
-==================  ==========================================================
+===================  ==========================================================
+Module               Function
+===================  ==========================================================
+kme_fetch_span       RY times the reference pitch, count of row releases
+kme_fetch_cur_path   Current path, copied (kme_fetch_cur) or reduced
+kme_fetch_cur        Current CTU walk, co-located reads, slot fills
+kme_fetch_lowcur     Lowres CTU walk, full-resolution row reads, slot fills
+kme_fetch_reduce     2:1 reduction of current rows on arrival
+kme_fetch_band       Band walk of one reference, stripe claims and lands
+kme_fetch_read       Read address issue and read data landing
+kme_fetch_ar         Arbitration, free ID list, descriptor table, read limit
+kme_fetch_rd         R beats to write entries, edge fill, 10-bit masking
+kme_fetch_field      Field beats to AW and W, response count
+===================  ==========================================================
+
+The parameter ``REDUCE`` (default 0) selects the reducing current path of the
+lookahead engine, with ``kme_fetch_lowcur`` and ``kme_fetch_reduce`` in place
+of ``kme_fetch_cur``. It is described in the Kiang-ME Lookahead Engine: Design
+document. The inputs ``prm_cur_width``, ``prm_cur_height``, ``prm_ref_pitch``
+and ``prm_no_ref`` that it brings are tied to ``prm_width``, ``prm_height``,
+``prm_pitch`` and 0 in this engine.
 
 Layouts
 -------

@@ -4,7 +4,8 @@
 `include "kme_defs.vh"
 
 module kme_fetch #(
-    parameter FIELD = 1
+    parameter FIELD  = 1,
+    parameter REDUCE = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -18,6 +19,10 @@ module kme_fetch #(
     input wire [                15:0] prm_pitch,
     input wire [    `KME_WIDTH_W-1:0] prm_width,
     input wire [   `KME_HEIGHT_W-1:0] prm_height,
+    input wire [    `KME_WIDTH_W-1:0] prm_cur_width,
+    input wire [   `KME_HEIGHT_W-1:0] prm_cur_height,
+    input wire [                15:0] prm_ref_pitch,
+    input wire                        prm_no_ref,
     input wire [       `KME_RX_W-1:0] prm_range_x,
     input wire [       `KME_RY_W-1:0] prm_range_y,
     input wire                        prm_two_ref,
@@ -143,23 +148,9 @@ module kme_fetch #(
     output wire                       idle
 );
 
-  // ---------------------------------------------------------------------------
-  // Descriptor layout
-  // ---------------------------------------------------------------------------
+  // Descriptors follow the layout of kme_fetch_read
   localparam ADDR_W = `KME_AXI_ADDR_W;
   localparam DESC_W = 39;
-  localparam D_EDGE = 0;
-  localparam D_LIM = 5;
-  localparam D_FILL = 11;
-  localparam D_SLOT = 12;
-  localparam D_WORD = 14;
-  localparam D_COUNT = 23;
-  localparam D_ROW = 30;
-  localparam D_DEST = 37;
-  localparam [1:0] DEST_WIN0 = 2'd0;
-  localparam [1:0] DEST_WIN1 = 2'd1;
-  localparam [1:0] DEST_CUR = 2'd2;
-  localparam [1:0] DEST_FIELD = 2'd3;
   localparam FIELD_WAIT = 4;
   localparam FIELD_CNT_W = 3;
 
@@ -167,76 +158,34 @@ module kme_fetch #(
   // Job start, stop and row releases
   // ---------------------------------------------------------------------------
   reg                     start_reg;
-  reg  [`KME_CTU_IDX_W:0] releases_reg;
-  reg  [`KME_CTU_IDX_W:0] releases_next;
-  reg  [            21:0] rp_acc_reg;
-  reg  [            21:0] rp_acc_next;
-  reg  [            21:0] rp_mcand_reg;
-  reg  [            21:0] rp_mcand_next;
-  reg  [   `KME_RY_W-1:0] rp_mplier_reg;
-  reg  [   `KME_RY_W-1:0] rp_mplier_next;
-  reg                     rp_run_reg;
-  reg                     rp_run_next;
-  reg                     rp_valid_reg;
-  reg                     rp_valid_next;
-
   reg                     err_flag_reg;
   wire                    halt;
+  wire [`KME_CTU_IDX_W:0] releases;
+  wire [            21:0] ry_pitch;
+  wire                    ry_pitch_valid;
 
   assign halt = job_stop || err_flag_reg;
 
-  // RY times the pitch, by shift and add over the bits of RY. Band 0 does
-  // not need it, so the few cycles it takes are hidden.
-  always @(*) begin
-    releases_next  = releases_reg;
-    rp_acc_next    = rp_acc_reg;
-    rp_mcand_next  = rp_mcand_reg;
-    rp_mplier_next = rp_mplier_reg;
-    rp_run_next    = rp_run_reg;
-    rp_valid_next  = rp_valid_reg;
-
-    if (row_release && (releases_reg != {(`KME_CTU_IDX_W + 1) {1'b1}})) begin
-      releases_next = releases_reg + {{`KME_CTU_IDX_W{1'b0}}, 1'b1};
-    end
-
-    if (start_reg) begin
-      rp_acc_next    = 22'd0;
-      rp_mcand_next  = {6'd0, prm_pitch};
-      rp_mplier_next = prm_range_y;
-      rp_run_next    = 1'b1;
-    end else if (rp_run_reg) begin
-      if (rp_mplier_reg == {`KME_RY_W{1'b0}}) begin
-        rp_run_next   = 1'b0;
-        rp_valid_next = 1'b1;
-      end else begin
-        if (rp_mplier_reg[0]) begin
-          rp_acc_next = rp_acc_reg + rp_mcand_reg;
-        end
-        rp_mcand_next  = {rp_mcand_reg[20:0], 1'b0};
-        rp_mplier_next = {1'b0, rp_mplier_reg[`KME_RY_W-1:1]};
-      end
-    end
-  end
-
   always @(posedge clk) begin
-    if (!rst_n || job_clear) begin
-      start_reg     <= job_clear && rst_n;
-      releases_reg  <= {(`KME_CTU_IDX_W + 1) {1'b0}};
-      rp_acc_reg    <= 22'd0;
-      rp_mcand_reg  <= 22'd0;
-      rp_mplier_reg <= {`KME_RY_W{1'b0}};
-      rp_run_reg    <= 1'b0;
-      rp_valid_reg  <= 1'b0;
+    if (rst_n && job_clear) begin
+      start_reg <= 1'b1;
     end else begin
-      start_reg     <= 1'b0;
-      releases_reg  <= releases_next;
-      rp_acc_reg    <= rp_acc_next;
-      rp_mcand_reg  <= rp_mcand_next;
-      rp_mplier_reg <= rp_mplier_next;
-      rp_run_reg    <= rp_run_next;
-      rp_valid_reg  <= rp_valid_next;
+      start_reg <= 1'b0;
     end
   end
+
+  kme_fetch_span u_span (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .job_clear     (job_clear),
+      .start         (start_reg),
+      .prm_pitch     (prm_ref_pitch),
+      .prm_range_y   (prm_range_y),
+      .row_release   (row_release),
+      .releases      (releases),
+      .ry_pitch      (ry_pitch),
+      .ry_pitch_valid(ry_pitch_valid)
+  );
 
   // ---------------------------------------------------------------------------
   // Request streams
@@ -249,24 +198,36 @@ module kme_fetch #(
 
   wire [                3:0] done_valid;
   wire [                1:0] done_slot;
+  wire [                3:0] wr_valid;
+  wire [                2:0] wr_ready;
+  wire [`KME_RING_ROW_W-1:0] wr_row;
+  wire [`KME_RING_ROW_W-1:0] wr_count;
+  wire [    `KME_WORD_W-1:0] wr_word;
+  wire [                1:0] wr_en;
+  wire [ `KME_PAIR_BITS-1:0] wr_data;
+  wire [                1:0] wr_slot;
+  wire                       rd_busy;
+  wire                       rd_bad_valid;
+  wire [`KME_AXI_ADDR_W-1:0] rd_bad_addr;
+  wire [     `KME_SRC_W-1:0] rd_bad_src;
+  wire [                1:0] rd_bad_resp;
 
-  wire                       cur_field;
-  wire [                5:0] cur_row;
-  wire [                1:0] cur_slot;
-  wire [                5:0] cur_lim;
-  wire [                1:0] cur_dest;
+  wire                       cur_ready;
+  wire                       cur_busy;
 
-  wire [`KME_RING_ROW_W-1:0] band_row   [0:1];
-  wire [`KME_RING_ROW_W-1:0] band_count [0:1];
-  wire [    `KME_WORD_W-1:0] band_word  [0:1];
-  wire [                1:0] band_slot  [0:1];
-  wire                       band_fill  [0:1];
-  wire [                5:0] band_lim   [0:1];
-  wire [                4:0] band_edge  [0:1];
+  wire [`KME_RING_ROW_W-1:0] band_row     [0:1];
+  wire [`KME_RING_ROW_W-1:0] band_count   [0:1];
+  wire [    `KME_WORD_W-1:0] band_word    [0:1];
+  wire [                1:0] band_slot    [0:1];
+  wire                       band_fill    [0:1];
+  wire [                5:0] band_lim     [0:1];
+  wire [                4:0] band_edge    [0:1];
 
-  kme_fetch_cur #(
-      .FIELD(FIELD)
-  ) u_cur (
+  kme_fetch_cur_path #(
+      .FIELD (FIELD),
+      .REDUCE(REDUCE),
+      .DESC_W(DESC_W)
+  ) u_cur_path (
       .clk            (clk),
       .rst_n          (rst_n),
       .job_clear      (job_clear),
@@ -276,41 +237,56 @@ module kme_fetch #(
       .prm_pitch      (prm_pitch),
       .prm_width      (prm_width),
       .prm_height     (prm_height),
+      .prm_cur_width  (prm_cur_width),
+      .prm_cur_height (prm_cur_height),
       .prm_ten_bit    (prm_ten_bit),
       .prm_coloc      (prm_coloc),
       .prm_field_base (prm_frd_base),
       .prm_field_pitch(prm_field_pitch),
-      .slot_full      (cb_slot_full),
-      .fill_done      (cb_fill_done),
-      .fill_slot      (cb_fill_slot),
       .req_valid      (req_valid[0]),
       .req_ready      (req_ready[0]),
       .req_addr       (req_addr[0+:ADDR_W]),
       .req_len        (req_len[1:0]),
-      .req_field      (cur_field),
-      .req_row        (cur_row),
-      .req_slot       (cur_slot),
-      .req_lim        (cur_lim),
-      .done_valid     (done_valid[2] || done_valid[3]),
-      .done_slot      (done_slot)
+      .req_desc       (req_desc[0+:DESC_W]),
+      .land_valid     (wr_valid[2]),
+      .land_ready     (cur_ready),
+      .land_count     (wr_count),
+      .land_word      (wr_word),
+      .land_en        (wr_en),
+      .land_data      (wr_data),
+      .land_slot      (wr_slot),
+      .land_row       (wr_row[5:0]),
+      .land_done      (done_valid[2] || done_valid[3]),
+      .cb_wr_valid    (cb_wr_valid),
+      .cb_wr_ready    (cb_wr_ready),
+      .cb_wr_slot     (cb_wr_slot),
+      .cb_wr_row      (cb_wr_row),
+      .cb_wr_tcol     (cb_wr_tcol),
+      .cb_wr_en       (cb_wr_en),
+      .cb_wr_data     (cb_wr_data),
+      .cb_fill_done   (cb_fill_done),
+      .cb_fill_slot   (cb_fill_slot),
+      .cb_slot_full   (cb_slot_full),
+      .busy           (cur_busy)
   );
 
+  // A job with no reference reads no stripe
   kme_fetch_band u_band0 (
       .clk            (clk),
       .rst_n          (rst_n),
       .job_clear      (job_clear),
-      .start          (start_reg),
+      .start          (start_reg && !prm_no_ref),
       .halt           (halt),
       .prm_base       (prm_ref0_base),
-      .prm_pitch      (prm_pitch),
+      .prm_pitch      (prm_ref_pitch),
       .prm_width      (prm_width),
       .prm_height     (prm_height),
       .prm_range_x    (prm_range_x),
       .prm_range_y    (prm_range_y),
-      .ry_pitch       (rp_acc_reg),
-      .ry_pitch_valid (rp_valid_reg),
+      .ry_pitch       (ry_pitch),
+      .ry_pitch_valid (ry_pitch_valid),
       .prm_ten_bit    (prm_ten_bit),
-      .row_releases   (releases_reg),
+      .row_releases   (releases),
       .gd_restart     (win0_gd_restart),
       .gd_restart_band(win0_gd_restart_band),
       .gd_restart_word(win0_gd_restart_word),
@@ -341,15 +317,15 @@ module kme_fetch #(
       .start          (start_reg && prm_two_ref),
       .halt           (halt),
       .prm_base       (prm_ref1_base),
-      .prm_pitch      (prm_pitch),
+      .prm_pitch      (prm_ref_pitch),
       .prm_width      (prm_width),
       .prm_height     (prm_height),
       .prm_range_x    (prm_range_x),
       .prm_range_y    (prm_range_y),
-      .ry_pitch       (rp_acc_reg),
-      .ry_pitch_valid (rp_valid_reg),
+      .ry_pitch       (ry_pitch),
+      .ry_pitch_valid (ry_pitch_valid),
       .prm_ten_bit    (prm_ten_bit),
-      .row_releases   (releases_reg),
+      .row_releases   (releases),
       .gd_restart     (win1_gd_restart),
       .gd_restart_band(win1_gd_restart_band),
       .gd_restart_word(win1_gd_restart_word),
@@ -372,117 +348,67 @@ module kme_fetch #(
       .done_slot      (done_slot)
   );
 
-  assign cur_dest = cur_field ? DEST_FIELD : DEST_CUR;
-  assign req_desc[0+:DESC_W] = {
-    cur_dest, 1'b0, cur_row, 7'd1, {`KME_WORD_W{1'b0}}, cur_slot, 1'b0, cur_lim, 5'd0
-  };
-  assign req_desc[DESC_W+:DESC_W] = {
-    DEST_WIN0,
-    band_row[0],
-    band_count[0],
-    band_word[0],
-    band_slot[0],
-    band_fill[0],
-    band_lim[0],
-    band_edge[0]
-  };
-  assign req_desc[2*DESC_W+:DESC_W] = {
-    DEST_WIN1,
-    band_row[1],
-    band_count[1],
-    band_word[1],
-    band_slot[1],
-    band_fill[1],
-    band_lim[1],
-    band_edge[1]
-  };
+  // Window destinations are the reference numbers
+  genvar b;
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_band_desc
+      localparam [1:0] DEST = b;
+      assign req_desc[(b+1)*DESC_W+:DESC_W] = {
+        DEST,
+        band_row[b],
+        band_count[b],
+        band_word[b],
+        band_slot[b],
+        band_fill[b],
+        band_lim[b],
+        band_edge[b]
+      };
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
-  // Read address issue
+  // Read channels and write entries
   // ---------------------------------------------------------------------------
-  wire [   `KME_AXI_ID_W-1:0] tbl_id;
-  wire [          ADDR_W-1:0] tbl_addr;
-  wire [          DESC_W-1:0] tbl_desc;
-  wire                        release_valid;
-  wire [   `KME_AXI_ID_W-1:0] release_id;
+  // The checker reads release_valid
+  // verilator lint_off UNUSEDSIGNAL
+  (* maybe_unused *)wire                        release_valid;
+  // verilator lint_on UNUSEDSIGNAL
   wire [`KME_AXI_LIMIT_W-1:0] reads_allocated;
 
-  kme_fetch_ar #(
-      .DESC_W(DESC_W)
-  ) u_ar (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .job_clear    (job_clear),
-      .halt         (halt),
-      .rd_limit     (prm_rd_limit),
-      .req_valid    (req_valid),
-      .req_ready    (req_ready),
-      .req_addr     (req_addr),
-      .req_len      (req_len),
-      .req_desc     (req_desc),
-      .ar_id        (m_axi_arid),
-      .ar_addr      (m_axi_araddr),
-      .ar_len       (m_axi_arlen),
-      .ar_valid     (m_axi_arvalid),
-      .ar_ready     (m_axi_arready),
-      .tbl_id       (tbl_id),
-      .tbl_addr     (tbl_addr),
-      .tbl_desc     (tbl_desc),
-      .release_valid(release_valid),
-      .release_id   (release_id),
-      .allocated    (reads_allocated)
-  );
+  assign wr_ready = {cur_ready, win1_wr_ready, win0_wr_ready};
 
-  assign m_axi_arsize  = `KME_AXI_SIZE_32B;
-  assign m_axi_arburst = `KME_AXI_BURST_INCR;
-  assign m_axi_arlock  = 1'b0;
-  assign m_axi_arcache = `KME_AXI_CACHE;
-  assign m_axi_arprot  = `KME_AXI_PROT;
-  assign m_axi_arqos   = 4'd0;
-
-  // ---------------------------------------------------------------------------
-  // Read data and write entries
-  // ---------------------------------------------------------------------------
-  wire [                3:0] wr_valid;
-  wire [                2:0] wr_ready;
-  wire [`KME_RING_ROW_W-1:0] wr_row;
-  wire [`KME_RING_ROW_W-1:0] wr_count;
-  wire [    `KME_WORD_W-1:0] wr_word;
-  wire [                1:0] wr_en;
-  wire [ `KME_PAIR_BITS-1:0] wr_data;
-  wire [                1:0] wr_slot;
-  wire                       rd_busy;
-  wire                       rd_bad_valid;
-  wire [`KME_AXI_ADDR_W-1:0] rd_bad_addr;
-  wire [     `KME_SRC_W-1:0] rd_bad_src;
-  wire [                1:0] rd_bad_resp;
-
-  assign wr_ready = {cb_wr_ready, win1_wr_ready, win0_wr_ready};
-
-  kme_fetch_rd u_rd (
+  kme_fetch_read #(
+      .DESC_W(DESC_W),
+      .REDUCE(REDUCE)
+  ) u_read (
       .clk          (clk),
       .rst_n        (rst_n),
       .job_clear    (job_clear),
       .halt         (halt),
       .prm_ten_bit  (prm_ten_bit),
-      .r_id         (m_axi_rid),
-      .r_data       (m_axi_rdata),
-      .r_resp       (m_axi_rresp),
-      .r_last       (m_axi_rlast),
-      .r_valid      (m_axi_rvalid),
-      .r_ready      (m_axi_rready),
-      .tbl_id       (tbl_id),
-      .tbl_addr     (tbl_addr),
-      .tbl_dest     (tbl_desc[D_DEST+:2]),
-      .tbl_row      (tbl_desc[D_ROW+:`KME_RING_ROW_W]),
-      .tbl_count    (tbl_desc[D_COUNT+:`KME_RING_ROW_W]),
-      .tbl_word     (tbl_desc[D_WORD+:`KME_WORD_W]),
-      .tbl_slot     (tbl_desc[D_SLOT+:2]),
-      .tbl_fill     (tbl_desc[D_FILL]),
-      .tbl_lim      (tbl_desc[D_LIM+:6]),
-      .tbl_edge     (tbl_desc[D_EDGE+:5]),
-      .release_valid(release_valid),
-      .release_id   (release_id),
+      .prm_rd_limit (prm_rd_limit),
+      .req_valid    (req_valid),
+      .req_ready    (req_ready),
+      .req_addr     (req_addr),
+      .req_len      (req_len),
+      .req_desc     (req_desc),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock (m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arqos  (m_axi_arqos),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
       .wr_valid     (wr_valid),
       .wr_ready     (wr_ready),
       .wr_row       (wr_row),
@@ -497,6 +423,8 @@ module kme_fetch #(
       .bad_addr     (rd_bad_addr),
       .bad_src      (rd_bad_src),
       .bad_resp     (rd_bad_resp),
+      .release_valid(release_valid),
+      .allocated    (reads_allocated),
       .busy         (rd_busy)
   );
 
@@ -513,13 +441,6 @@ module kme_fetch #(
   assign win1_wr_word  = wr_word;
   assign win1_wr_en    = wr_en;
   assign win1_wr_data  = wr_data;
-
-  assign cb_wr_valid   = wr_valid[2];
-  assign cb_wr_slot    = wr_slot;
-  assign cb_wr_row     = wr_row[5:0];
-  assign cb_wr_tcol    = wr_word[1:0];
-  assign cb_wr_en      = wr_en;
-  assign cb_wr_data    = wr_data;
 
   // ---------------------------------------------------------------------------
   // Field write-back and co-located rows
@@ -669,7 +590,7 @@ module kme_fetch #(
   assign err_src = err_src_reg;
   assign err_resp = err_resp_reg;
 
-  assign idle      = (reads_allocated == {`KME_AXI_LIMIT_W{1'b0}}) && !rd_busy && !field_busy &&
+  assign idle      = (reads_allocated == {`KME_AXI_LIMIT_W{1'b0}}) && !rd_busy && !field_busy && !cur_busy &&
                      (writes_outstanding == {FIELD_CNT_W{1'b0}});
 
 endmodule

@@ -3,7 +3,9 @@
 // =============================================================================
 `include "kme_defs.vh"
 
-module kme_fetch_rd (
+module kme_fetch_rd #(
+    parameter REDUCE = 0
+) (
     input wire clk,
     input wire rst_n,
     input wire job_clear,
@@ -153,6 +155,15 @@ module kme_fetch_rd (
   assign to_field   = tbl_dest == DEST_FIELD;
   assign cur_upper  = lim > 6'd16;
 
+  // Reduced current rows take the edge like stripes, and their entries carry
+  // the beat index and last flag to the reduction in place of a slot word
+  wire                   cur_copy;
+  wire [`KME_WORD_W-1:0] cur_beat;
+
+  assign cur_copy = to_cur && (REDUCE == 0);
+  assign cur_beat = (REDUCE != 0) ? {{(`KME_WORD_W - 3) {1'b0}}, beat_last_reg, index} :
+                                    {{(`KME_WORD_W - 2) {1'b0}}, index[0], 1'b0};
+
   // Edge samples of the beat, left or right picture column
   wire [         7:0] edge_byte;
   wire [SAMPLE_W-1:0] edge_cont;
@@ -169,7 +180,7 @@ module kme_fetch_rd (
       wire       in_picture;
       wire [7:0] sample;
 
-      assign in_picture               = to_cur || (COLUMN < {1'b0, lim});
+      assign in_picture               = cur_copy || (COLUMN < {1'b0, lim});
       assign sample                   = in_picture ? beat_data_reg[8*j+:8] : edge_byte;
       assign pair_8[CONT_W*j+:CONT_W] = {{(CONT_W - 8) {1'b0}}, sample};
     end
@@ -185,7 +196,7 @@ module kme_fetch_rd (
       wire                in_picture;
       wire [SAMPLE_W-1:0] sample;
 
-      assign in_picture = to_cur || (COLUMN < {1'b0, lim});
+      assign in_picture = cur_copy || (COLUMN < {1'b0, lim});
       assign sample = in_picture ? beat_data_reg[CONT_W*j+:SAMPLE_W] : edge_cont;
       assign word_10[CONT_W*j+:CONT_W] = {{(CONT_W - SAMPLE_W) {1'b0}}, sample};
       assign edge_word[CONT_W*j+:CONT_W] = {{(CONT_W - SAMPLE_W) {1'b0}}, edge_cont};
@@ -213,11 +224,11 @@ module kme_fetch_rd (
       entry_en   = 2'b01;
       entry_data = {{(PAIR_W - DATA_W) {1'b0}}, beat_data_reg};
     end else if (to_cur) begin
-      if (prm_ten_bit) begin
+      if (prm_ten_bit && (REDUCE == 0)) begin
         entry_word = {{(`KME_WORD_W - 2) {1'b0}}, index};
         entry_en   = 2'b01;
       end else begin
-        entry_word = {{(`KME_WORD_W - 2) {1'b0}}, index[0], 1'b0};
+        entry_word = cur_beat;
         entry_en   = {cur_upper, 1'b1};
       end
     end else if (phase_reg) begin

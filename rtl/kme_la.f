@@ -2,3 +2,16 @@
 rtl/kme_la_regs_check.v
 rtl/kme_la_regs_param.v
 rtl/kme_la_regs.v
+rtl/kme_ram_sp.v
+rtl/kme_ctu_walk.v
+rtl/kme_fetch_span.v
+rtl/kme_fetch_ar.v
+rtl/kme_fetch_band.v
+rtl/kme_fetch_cur.v
+rtl/kme_fetch_lowcur.v
+rtl/kme_fetch_reduce.v
+rtl/kme_fetch_cur_path.v
+rtl/kme_fetch_rd.v
+rtl/kme_fetch_read.v
+rtl/kme_fetch_field.v
+rtl/kme_fetch.v

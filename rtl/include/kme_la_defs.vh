@@ -144,4 +144,13 @@
 `define KME_LA_CB_INTRA         1
 `define KME_LA_CB_WRITE         2
 
+// -----------------------------------------------------------------------------
+// Reducing current path of the fetch engine
+// -----------------------------------------------------------------------------
+// One partial-sum entry holds one burst of a row pair, 16 sums of two
+// samples in each of its four words.
+`define KME_RED_ENTRIES         16
+`define KME_RED_ENTRY_W         4
+`define KME_RED_SUM_W           11
+
 `endif

@@ -4,7 +4,8 @@
 `include "kme_defs.vh"
 
 module kme_fetch_sva #(
-    parameter FIELD = 1
+    parameter FIELD  = 1,
+    parameter REDUCE = 0
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -170,7 +171,7 @@ module kme_fetch_sva #(
 
   a_ar_len :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
-      m_axi_arvalid |-> m_axi_arlen <= (prm_ten_bit ? 8'd3 : 8'd1));
+      m_axi_arvalid |-> m_axi_arlen <= ((prm_ten_bit || REDUCE != 0) ? 8'd3 : 8'd1));
 
   a_ar_id_free :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
@@ -248,15 +249,16 @@ module kme_fetch_sva #(
   a_cb_entry :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       cb_wr_valid |-> cb_wr_en[0] && !cb_slot_full[cb_wr_slot] &&
-      (prm_ten_bit ? cb_wr_en == 2'b01 : !cb_wr_tcol[0]));
+      ((prm_ten_bit || REDUCE != 0) ? cb_wr_en == 2'b01 : !cb_wr_tcol[0]));
 
   a_cl_slot_empty :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n)
       cl_wr_valid |-> !cb_slot_full[cl_wr_slot]);
 
+  // Reduced words leave from a queue of their own, beside window entries
   a_one_dest :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) $onehot0(
-      {win0_wr_valid, win1_wr_valid, cb_wr_valid, cl_wr_valid}
+      {win0_wr_valid, win1_wr_valid, cb_wr_valid && REDUCE == 0, cl_wr_valid}
   ));
 
   // ---------------------------------------------------------------------------
@@ -354,4 +356,7 @@ module kme_fetch_sva #(
 
 endmodule
 
-bind kme_fetch kme_fetch_sva #(.FIELD(FIELD)) u_sva (.*);
+bind kme_fetch kme_fetch_sva #(
+    .FIELD (FIELD),
+    .REDUCE(REDUCE)
+) u_sva (.*);

@@ -2,8 +2,13 @@
 rtl/kme_ctu_walk.v
 rtl/kme_fetch_band.v
 rtl/kme_fetch_cur.v
+rtl/kme_fetch_lowcur.v
+rtl/kme_fetch_reduce.v
+rtl/kme_fetch_cur_path.v
+rtl/kme_fetch_span.v
 rtl/kme_fetch_ar.v
 rtl/kme_fetch_rd.v
+rtl/kme_fetch_read.v
 rtl/kme_fetch_field.v
 rtl/kme_fetch.v
 rtl/sva/kme_fetch_sva.sv
