@@ -76,10 +76,11 @@ unit_la_regs          Every register and reset value, strobes, W1C against an
                       event in one cycle, every submit rule on both sides of its
                       limit (the summary address at each offset 0x010 to 0x01F
                       within 32 bytes), the lowres size in the job word
-unit_fetch_reduce     The reducing current path against an independent
+unit_la_fetch_reduce  The reducing current path against an independent
                       reduction, with random read latency, out-of-order bursts
                       and interleaved beats, widths 1928, 3840 and 4096, odd
-                      heights, 10-bit rows that meet a 4 KB boundary
+                      heights, 10-bit rows that meet a 4 KB boundary, a read
+                      error in mid-CTU, and a job with no reference
 unit_cur_buf_share    Three consumers with random request patterns, the grant
                       bound, a slot freed only after its last release
 unit_la_intra         Every block of random pictures against an independent

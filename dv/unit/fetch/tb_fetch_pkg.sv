@@ -19,6 +19,7 @@ package tb_fetch_pkg;
   int pitch;
   int rd_limit;
   int two_ref;
+  int no_ref;
   int ten_bit;
   int coloc;
   int field_wr;

@@ -55,12 +55,14 @@ module tb_fetch_search
   endfunction
 
   // A CTU starts once its slot is full and every used window holds its band
-  // up to the right edge of the search range
+  // up to the right edge of the search range. A job with no reference waits
+  // for its slot alone.
   function automatic bit ready_to_start(int k);
     int col = k % ctu_cols;
     int row = k / ctu_cols;
     int need = (64 * col + 127 + range_x) >> 4;
     if (!slot_full[k%4] || stale[k%4]) return 0;
+    if (no_ref) return 1;
     if (int'(win0_band) != row || int'(win0_mid) <= need) return 0;
     if (two_ref && (int'(win1_band) != row || int'(win1_mid) <= need)) return 0;
     return 1;
@@ -72,7 +74,7 @@ module tb_fetch_search
     int row = k / ctu_cols;
     int need = (64 * col + 127 + range_x) >> 4;
     int left = (64 * col + 64 - range_x) >> 4;
-    for (int w = 0; w < 1 + two_ref; w++) begin
+    for (int w = 0; w < (no_ref ? 0 : 1 + two_ref); w++) begin
       int band = (w == 0) ? int'(win0_band) : int'(win1_band);
       int mid = (w == 0) ? int'(win0_mid) : int'(win1_mid);
       int lo = (w == 0) ? int'(win0_lo) : int'(win1_lo);
@@ -113,7 +115,7 @@ module tb_fetch_search
         cb_release_slot  <= 2'(k % 4);
         stale[k%4] = 1;
         if (col < ctu_cols - 1) begin
-          win0_release      <= 1'b1;
+          win0_release      <= no_ref == 0;
           win0_release_word <= 9'((64 * (col + 1) + 64 - range_x) >> 4);
           win1_release      <= two_ref != 0;
           win1_release_word <= 9'((64 * (col + 1) + 64 - range_x) >> 4);
