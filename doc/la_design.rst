@@ -78,6 +78,51 @@ kme_job_ctrl    No change. Its parameters place the tag and the lowres width and
                 height in the lookahead job word
 ==============  ==================================================================  ======================
 
+Reducing current path
+---------------------
+
+With ``REDUCE`` = 1 the current path of ``kme_fetch`` is built from
+``kme_fetch_lowcur`` and ``kme_fetch_reduce``. For each lowres CTU at (x0, y0)
+the walk reads, for each lowres row y, the full-resolution rows 2y and
+min(2y + 1, H - 1), so the last pair of an odd H reads row H - 1 twice. Each
+row is read from 2 x0 up to the 32-byte word that holds column
+min(2 x0 + 127, W - 1), as one burst at 8 bits and as up to two 128-byte
+bursts at 10 bits. Bursts start on 128-byte boundaries, because the base, the
+pitch and the region's byte offset are multiples of 128, so no burst crosses
+a 4 KB page. The read data path fills the columns past W - 1 in the last beat
+with sample W - 1, as it does for stripes.
+
+One partial-sum entry covers one burst of a row pair. The walk takes a free
+entry before it issues the pair's two reads, and the entry is freed when its
+last lowres word has been handed on, so every beat of the pair has its place
+when it arrives. The two reads carry the entry and their row half in the
+descriptor. The reduction runs as listed below.
+
+=====  ==================================================================
+Stage  Work
+=====  ==================================================================
+0      The beat is taken and its horizontal pair sums formed (16 at 8 bits,
+       8 at 10 bits). At 10 bits an even beat is kept in the hold memory
+       until the odd beat of the same read joins it, except the last beat
+       of a read, whose upper half lies past the picture
+1      The 16 pair sums of one lowres word meet the entry's flag for that
+       word. The first row to arrive writes its sums to the partial-sum
+       memory and sets the flag, the second reads the stored sums and
+       clears it
+2      Each lowres sample is (first + second + 2) >> 2, and the word joins
+       a four-word queue to the current buffer with ``cb_wr_en`` = 01
+=====  ==================================================================
+
+The sum is exact, so the result does not depend on which row of a pair
+arrives first or on how beats of different bursts interleave. Every beat in
+stages 1 and 2 holds a place in the queue, and a beat is taken only when a
+place is free, so an R beat waits at most four cycles of ``cb_wr_ready``. The
+walk counts the entries of each slot and pulses ``cb_fill_done`` once the
+last word of the last entry has been taken by the current buffer. The
+partial-sum memory holds 16 entries of four words of 16 sums of 11 bits, in
+one 64-word by 256-bit RAM, and the hold memory 32 halves of 88 bits in
+flops.
+
 Job control's ports are connected as listed below.
 
 =====================  ====================================================================
@@ -387,6 +432,8 @@ Memory                Size                                  Macros
 ====================  ====================================  ===============================
 Reference windows     2 x 256 columns x 128 rows            2 x 32 fakeram7_64x256
 Current CTU slots     4 x 64 x 64 samples                   16 fakeram7_64x256
+Partial sums          16 entries x 4 words x 176 bits       1 fakeram7_64x256
+Reduction hold        32 halves x 88 bits                   flops
 Intra line buffer     2,056 samples x 10 bits               to be chosen in the build
 Results store         2 halves x 64 entries                 to be chosen in the build
 ====================  ====================================  ===============================
@@ -402,4 +449,18 @@ references) and 6,100 cycles (its own planned estimate), so 3,500 to 6,300
 cycles per CTU are expected. The current region (65,536 bytes at 10 bits with
 the stripes) takes about 3,300 cycles at the integer engine's read rate, and
 the intra estimate about 600 cycles in parallel with the search. These are
-estimates, and no figure has been measured.
+estimates, except the fetch figures below, which the fetch engine's unit bench
+measured at 3840x512 with read latency uniform from 100 to 300 cycles, 32
+reads in flight and the search stand-in releasing slots and bands at once.
+
+============================================  =======================  ================================
+Case                                          Cycles per lowres CTU    Make target (test)
+============================================  =======================  ================================
+Current region alone, 8 bits                  989                      make test (la_fetch_rate_8)
+Current region alone, 10 bits                 1,984                    make test (la_fetch_rate_10)
+Current region and two references, 10 bits    3,394                    make test (la_fetch_rate_two_ref_10)
+============================================  =======================  ================================
+
+The current region alone reaches 16.5 bytes per cycle with 26.9 reads in
+flight on average, because an entry holds its two reads until the later of
+them has landed. With the stripes the reads in flight average 30.5.
