@@ -161,8 +161,14 @@ module kme_fetch_rd #(
   wire [`KME_WORD_W-1:0] cur_beat;
 
   assign cur_copy = to_cur && (REDUCE == 0);
-  assign cur_beat = (REDUCE != 0) ? {{(`KME_WORD_W - 3) {1'b0}}, beat_last_reg, index} :
-                                    {{(`KME_WORD_W - 2) {1'b0}}, index[0], 1'b0};
+
+  generate
+    if (REDUCE != 0) begin : g_reduce_beat
+      assign cur_beat = {{(`KME_WORD_W - 3) {1'b0}}, beat_last_reg, index};
+    end else begin : g_copy_beat
+      assign cur_beat = {{(`KME_WORD_W - 2) {1'b0}}, index[0], 1'b0};
+    end
+  endgenerate
 
   // Edge samples of the beat, left or right picture column
   wire [         7:0] edge_byte;
