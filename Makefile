@@ -10,14 +10,13 @@ include tools/tools.mk
 RTL_LIST       := rtl/kme.f
 FRAC_LIST      := rtl/kme_frac.f
 LA_LIST        := rtl/kme_la.f
-LA_MACROS      := rtl/macros/fakeram7_64x256.v
 UNIT_LIST      := $(sort $(wildcard dv/tests/unit_*.list))
 TOP_LIST       := dv/tests/top.list
 FRAC_TOP_LIST  := dv/tests/frac_top.list
 SYS_TOP_LIST   := dv/tests/sys_top.list
 
 .PHONY: all check lint test test-unit test-top test-frac test-long test-verilator coverage coverage-full \
-  coverage-frac inputs model-test elab formal synth synth-frac study pnr pnr-frac equiv equiv-frac netsim netsim-frac \
+  coverage-frac inputs model-test elab formal synth synth-frac synth-la-intra study pnr pnr-frac equiv equiv-frac netsim netsim-frac \
   mutants mutants-proofs \
   clean
 
@@ -32,10 +31,10 @@ check: lint test test-verilator coverage coverage-frac elab formal mutants
 # The refinement engine leaves the fetch engine's field ports open, because
 # FIELD = 0 removes the logic behind them. Its slang run passes only when each
 # warning is waived by name in rtl/lint/slang_frac_waivers.txt, and Verilator
-# waives the same ports in rtl/lint/waivers.vlt. The lookahead engine's list
-# holds its register unit and the fetch engine so far, whose reducing current
-# path (REDUCE = 1, FIELD = 0) is linted as a top of its own. Its one macro
-# model is given alone, because slang reports the others as unused.
+# waives the same ports in rtl/lint/waivers.vlt. The lookahead engine has no
+# top level yet, so Verilator lints each of its built units as a top and slang
+# takes them all as tops at once. The fetch engine is linted there with the
+# lookahead engine's parameters, FIELD = 0 and REDUCE = 1.
 lint:
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_top \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(RTL_LIST)
@@ -45,11 +44,17 @@ lint:
 	python3 rtl/lint/slang_check.py rtl/lint/slang_frac_waivers.txt -- \
 	  slang --top kme_frac_top -Weverything -f rtl/kme_macros.f -f $(FRAC_LIST)
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_regs \
-	  rtl/lint/waivers.vlt -f $(LA_LIST)
+	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_results \
+	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_write \
+	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_intra \
+	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_fetch -GFIELD=0 -GREDUCE=1 \
-	  rtl/lint/waivers.vlt $(LA_MACROS) -f $(LA_LIST)
-	slang --top kme_la_regs --top kme_fetch -G FIELD=0 -G REDUCE=1 -Weverything \
-	  $(LA_MACROS) -f $(LA_LIST)
+	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
+	slang --top kme_la_regs --top kme_la_results --top kme_la_write --top kme_la_intra \
+	  --top kme_fetch -G FIELD=0 -G REDUCE=1 -Weverything -f rtl/kme_macros.f -f $(LA_LIST)
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -151,12 +156,22 @@ elab:
 	$(ELAB_CMD) $(RTL_LIST)
 	$(ELAB_FRAC_CMD) $(FRAC_LIST)
 	$(ELAB_LA_CMD) $(LA_LIST)
+	$(ELAB_UNIT_CMD) kme_la_results -f $(LA_LIST)
+	$(ELAB_UNIT_CMD) kme_la_write -f $(LA_LIST)
+	$(ELAB_UNIT_CMD) kme_la_intra -f $(LA_LIST)
+	$(ELAB_UNIT_CMD) kme_fetch_lowcur -f $(LA_LIST)
+	$(ELAB_UNIT_CMD) kme_fetch_reduce -f $(LA_LIST)
 
 synth:
 	bash tools/synth.sh $(BUILD)/synth
 
 synth-frac:
 	bash tools/synth.sh $(BUILD)/synth_frac $(FRAC_LIST) kme_frac_top
+
+# The lookahead intra estimate alone, whose ports have no delays set, so only
+# its paths between registers are timed
+synth-la-intra:
+	bash tools/synth.sh $(BUILD)/synth_la_intra $(LA_LIST) kme_la_intra
 
 # The integer engine's search quality study, in the C model
 study: inputs

@@ -6,8 +6,9 @@ Kiang-ME Lookahead Engine: Design
 
 This document describes the units inside ``kme_la_top`` and the contracts
 between them. What is seen at the block's ports is specified in the Kiang-ME
-Lookahead Engine: Interface document. Only the register unit is built yet,
-and this document is release 0.2 of its design. Widths and fields are named in
+Lookahead Engine: Interface document. Only the register unit, the intra
+estimate, the results unit and the writer are built yet, and this document is
+release 0.2 of its design. Widths and fields are named in
 ``rtl/include/kme_la_defs.vh``, which includes the integer engine's
 ``kme_defs.vh``.
 
@@ -224,28 +225,134 @@ of its fields itself.
 Intra estimate
 --------------
 
-``kme_la_intra`` starts a CTU only once the results unit has given it a
-results half. It reads the slot one tile row (16 lowres rows) at a time and
-takes the blocks in raster order. For each block it forms the 18 neighbors
-with the availability and substitution rules of the interface document, from
-three sources: the slot, the right column of the previous CTU of the row (64
-samples in registers), and a line buffer holding the bottom row of the CTU row
-above (WL + 8 samples of 10 bits on ``kme_ram_sp``). It computes the four
-predictions of one block row per cycle and accumulates the four SADs, about
-600 cycles per CTU. It reports the intra cost and mode of each block with the
-block's index, and releases the slot after the CTU's last block.
+``kme_la_intra`` walks the lowres picture with its own ``kme_ctu_walk``. It
+starts a CTU once the walk holds it, the results unit offers its half and its
+slot is full, and takes the half in that cycle. It reads the slot one tile
+row (16 lowres rows, four tiles) at a time into registers and issues the
+blocks of the tile row in raster order, one block row of eight samples a
+cycle. The lower block row of a tile row takes its below-left samples from
+the first row of the next tile row, so each tile-row load but the CTU's last
+also reads the four tiles of the next tile row and keeps columns 7 and 15 of
+their first row. A whole CTU therefore takes 28 tile reads. The slot is
+released in the cycle after the last tile of the CTU's last tile row has
+returned.
+
+The 18 neighbors of each block come from the stores listed below, with the
+availability and substitution rules of the interface document.
+
+===============  ==========================================  =====================================
+Store            Contents                                    Size
+===============  ==========================================  =====================================
+Tile row         The four tiles of the tile row under issue  4 x 256 samples in flops
+Above row        The bottom row of the tile row above, or    65 samples in flops
+                 the line buffer from x0 to x0 + 64 for the
+                 CTU's top tile row
+Left column      The right column of the previous CTU of     64 samples in flops
+                 the row, replaced by the CTU's own column
+                 one tile row at a time once used
+Next row         Columns 7 and 15 of each tile's first row   8 samples in flops
+                 in the next tile row
+Line buffer      The bottom row of the CTU row above         256 words of 8 samples, three
+                                                             ``kme_ram_sp`` of 256 x 32 bits
+                                                             (fakeram7_256x32)
+===============  ==========================================  =====================================
+
+A CTU below the first CTU row reads nine line-buffer words before its first
+tile row, and a CTU with a CTU row below it writes its bottom row as eight
+words after its last tile row. The buffer holds WL samples rather than WL + 8,
+because the above-right sample at x = WL is never available.
+
+Each block row passes an issue register and seven stages: substitution, the DC
+sum and the planar terms, the four predictions, 32 absolute differences, the
+row sums, the block SADs, and the choice of the lowest SAD with the lower code
+on a tie. Planar multiplies only by 1 to 8, as shifted adds. A block is issued
+only when one of the four entries of the result FIFO is free for it, counting
+the blocks in the pipeline, so the pipeline never stalls and ``ir_ready``
+holds back only the issue of the next block.
+
+Under ``job_stop`` the unit takes no new CTU and starts no new block. It
+finishes the tile reads it has made and the blocks it has issued, drops every
+result and keeps ``ir_valid`` low. ``idle`` is high when no CTU is in
+progress, no block is in the pipeline and the FIFO is empty. ``job_clear``
+returns the unit to its reset state and restarts its walk.
+
+With no stall from outside, an interior CTU takes 574.6 cycles (make test,
+row ``unit_la_intra_rate``): 512 block-row cycles, four tile-row loads and
+the line-buffer reads and writes. Synthesis of the unit alone at the slow
+corner (make synth-la-intra) estimates 811 ps of slack at 3.0 ns between
+registers, with 49,317 cells of which 13,483 are registers. Its ports have no
+delays set in that run.
 
 Results
 -------
 
-``kme_la_results`` holds two CTUs of entries, one per half. Halves are
-allocated to CTUs in walk order, and both the search unit's dispatch and the
-intra estimate of a CTU wait for its half. The unit takes search results and
-intra results in any order, completes each entry, and forms the best choice
-with the tie order of the interface document. Once every entry of a CTU is
-complete it hands the CTU's map rows to the writer in block-row order, adds
-the entries into the 40-bit sums, and frees the half when the writer has taken
-the last row and the predictor unit no longer needs the CTU's vectors.
+``kme_la_results`` holds two CTUs of entries, one per half. It runs its own
+walk over WL by HL and allocates the halves in turn from half 0 at
+``job_clear``, one to each CTU in walk order, as soon as a half is free. The
+search unit takes each allocated half at its ``ctu`` handshake and the intra
+estimate at its ``ia`` handshake, both in walk order, so the k-th handshake on
+each port is CTU k and neither unit can deliver a result that has no place. At
+allocation the half is set to await one intra result and REFS search results
+for each block of the CTU.
+
+Results arrive in any order. A search result is registered and written in the
+next cycle into its reference's RAM at entry {``done_half``, (y & 63) >> 3,
+(x & 63) >> 3}, from ``done_block_x`` and ``done_block_y``. Its cost is cut to
+the 20 bits of the entry field, because it is at most 196,542, and its
+vertical vector is sign-extended to 8 bits. An intra result is written at
+{``ir_half``, ``ir_index``}. A CTU is complete when both units have taken its
+half and every awaited result has been written.
+
+Each field group has a single-port RAM of its own, and a search write
+therefore never meets an intra write. The entry store is listed below.
+
+==================  ==============  ======================================
+Store               Size            Implementation
+==================  ==============  ======================================
+Reference 0 fields  128 x 39 bits   ``kme_ram_sp`` on one fakeram7_128x64
+Reference 1 fields  128 x 39 bits   ``kme_ram_sp`` on one fakeram7_128x64
+Intra fields        128 x 18 bits   ``kme_ram_sp`` flop array (2,304 bits)
+==================  ==============  ======================================
+
+A search write owns its RAM in its cycle, because ``done_valid`` has no
+backpressure, and a map read waits in any cycle with a search write. A map
+read wins over an intra write, which then waits in its input register with
+``ir_ready`` low.
+
+Complete CTUs are read in walk order, one entry a cycle in block-row order
+over the CTU's columns and rows. In the cycle after the read the entry is
+formed. A reference that the job lacks gets cost 0xFFFFF with zero flags and
+vector, and the best choice is the lowest cost in the order reference 0,
+reference 1, intra. In the next cycle the entry enters its map beat and the
+sums. Two entries make a beat, and a row with an odd number of entries ends
+with a lone entry in the lower half. Beats wait in a FIFO of two, and the
+first read of each beat reserves its place there. A stalled writer therefore
+holds the reads, the reads hold the halves and the halves hold the
+allocations, and no entry is dropped. A half is freed when the CTU's last
+beat is taken.
+
+The sums are 40 bits for the intra, reference 0, reference 1 and best costs,
+and 24 bits for the count of blocks and the count of intra-best blocks. The
+reference sums take only the references that the job has. The blocks are
+counted as their entries leave, which gives (WL / 8) x ceil(HL / 8) for a
+whole job. ``sum_valid`` rises in the cycle after the last CTU's last beat is
+taken, and it and ``sum_data`` hold until ``job_clear``. The tag and REFS are
+captured at ``job_clear``, so the summary keeps them after job control has
+loaded the next job's word.
+
+On ``job_stop`` the unit allocates no half and reads no entry. It still takes
+every result, and it takes a CTU offer that the search still holds without
+giving it a half, because the search drains only once its offers are
+accepted. A half offered to the intra estimate before the stop stays offered.
+``idle`` is then high once no result waits in an input register and no read
+is in flight. The halves, a partial beat and the beat FIFO are dropped at
+``job_clear``. Outside a stop, ``idle`` is high when no half is held and the
+walk is over.
+
+The results unit takes no part in the predictor unit's retire. The search unit
+retires its predictor halves itself on ``prt_*``, as in the integer engine,
+and that protocol is unchanged. A results half is freed by the writer's side
+alone.
 
 Writer
 ------
@@ -260,7 +367,84 @@ the job has completed and every earlier write has its response, and its OKAY
 response is the job's completion. On ``job_stop`` it issues no new AW, sends
 the W beats of every burst whose AW was sent, and reports idle once every
 response is in. It releases the slot after the CTU's last lowres row has been
-read.
+read. The unit is built and passes its unit rows (``unit_la_write``).
+
+The writer is built from the three modules listed below.
+
+=================  ===========================================================
+Module             Contents
+=================  ===========================================================
+kme_la_write       Burst choice, the AW register, the ring of bursts in
+                   flight, the W buffer, responses, error capture and done
+kme_la_write_low   Its own CTU walk, slot wait and release, tile reads, the
+                   lowres beat FIFO and the row addresses
+kme_la_write_map   The map beat FIFO of one row and the row's address
+=================  ===========================================================
+
+A lowres row of a CTU spans the four tiles of one tile row. The writer reads
+each tile that the row covers once for every row and keeps the 16 samples of
+that row, so a row of n samples takes ceil(n / 16) reads and a whole CTU 256.
+At 10 bits one read gives one beat of 16 containers with bits 15:10 clear,
+and at 8 bits two reads give one beat. Staging a tile row in a RAM (one
+fakeram7_64x256 holds 16 rows of 64 samples) would take 16 reads per CTU, but
+the port has room without it. The search reads one current tile per search,
+128 per CTU with two references, and the intra estimate 16, so the port
+grants about 400 reads in the 3,500 to 6,300 cycles that a CTU is expected to
+take. The round-robin grant holds a waiting search read to two grants of the
+others, so the writer's read streams cost the search at most two cycles a
+read, and the writer has no RAM.
+
+The reads of a row are issued only when the lowres beat FIFO (8 beats) has
+room for the whole row, and the row's burst can be chosen only once its last
+tile has landed. The map unit likewise takes a whole map row of up to four
+beats before its burst can be chosen, and takes the next row once the FIFO
+is empty. Every burst whose address is sent therefore holds all its beats
+inside the writer, so the W channel never waits on the current buffer or the
+results unit, and a stop always finishes the bursts that it has sent. Each
+tile read carries the tag fields ``KME_LA_WT_*``: the row inside the tile,
+the half of an 8-bit beat, and flags for the row's end, a short last tile of
+8 samples and the CTU's end. A short tile is strobed for 16 bytes at 10 bits
+and 8 bytes at 8 bits, so no column at or right of WL is written. Rows at or
+below HL are never read.
+
+The writer releases slot k mod 4 when the last tile of CTU k returns. A slot
+stays full until every consumer has released it, so after its own release the
+writer does not take the slot again until it has seen it empty. Without that
+guard a writer running ahead of the search would read CTU k a second time as
+CTU k + 4.
+
+A map row's address, ``MAP_BASE`` + (8 x row + brow) x ``MAP_PITCH`` + 128 x
+col, is formed from a 9 by 16 bit product and a sum in two stages after the
+row's last beat is taken. Under a stop the writer takes map beats and drops
+them, so the results unit can drain.
+
+One burst is presented at a time from the AW register, at most every other
+cycle, and lowres and map bursts alternate when both wait. From its AW
+handshake to its response each burst holds an entry of a 32-entry ring with
+its kind, length and address. The W channel reads the ring between its two
+ends, so no W beat leaves before its AW handshake, and beats leave through a
+two-entry buffer, so ``wready`` reaches no source. A burst is chosen only
+while the ring holds fewer entries than the write limit, which the submit
+check keeps at 1 to 32. ``bready`` is high out of reset. The summary is
+chosen once ``sum_valid`` and ``rd_idle`` are high, every lowres row and the
+job's last map row (the last CTU, block row ((HL - 1) >> 3) mod 8) have been
+sent, and the ring is empty. ``done`` rises in the cycle after its OKAY
+response and holds until ``job_clear``.
+
+The first non-OKAY response pulses ``err_valid`` with the burst's address,
+the source of its kind and the response, and stops the writer as
+``job_stop`` does. A stopped writer chooses no new burst and issues no new
+tile read. An AW already presented stays until it is accepted, as AXI
+requires, and its W beats follow. The write rates measured in the unit
+bench, with every channel ready, a response latency of 100 cycles and a
+write limit of 32, are listed below.
+
+=========  ====================  ===============  ==================================
+Samples    Beats per cycle       Cycles per CTU   Make target (test)
+=========  ====================  ===============  ==================================
+8 bits     0.593                 269              make test (la_write_rate_8)
+10 bits    0.594                 485              make test (la_write_rate_10)
+=========  ====================  ===============  ==================================
 
 Unit Ports
 ==========
@@ -357,7 +541,8 @@ outputs on ports named as those of ``kme_results`` (``ctu_valid``,
 ``ctu_ready``, ``ctu_nrec``, ``done_*``), with the same rules: a CTU is
 allocated a half at the ``ctu`` handshake, and a finished search is taken in
 the cycle of ``done_valid`` without backpressure. ``ctu_ready`` is high only
-when a half is free. The search unit hands every CTU over, one with no
+when a half has been allocated to the next CTU, or while ``job_stop`` is high,
+when an offer is taken without a half so that the search can drain. The search unit hands every CTU over, one with no
 search included, so the k-th allocation is CTU k. The other ports are listed
 below.
 
@@ -420,7 +605,7 @@ Port                Dir  Width            Use
 ==================  ===  ===============  ==================================================
 
 ``idle`` of the writer is high when no burst is waiting for its address, its
-data or its response.
+data or its response and no tile read is in flight.
 
 Memories
 ========
@@ -434,8 +619,9 @@ Reference windows     2 x 256 columns x 128 rows            2 x 32 fakeram7_64x2
 Current CTU slots     4 x 64 x 64 samples                   16 fakeram7_64x256
 Partial sums          16 entries x 4 words x 176 bits       1 fakeram7_64x256
 Reduction hold        32 halves x 88 bits                   flops
-Intra line buffer     2,056 samples x 10 bits               to be chosen in the build
-Results store         2 halves x 64 entries                 to be chosen in the build
+Intra line buffer     2,048 samples x 10 bits               3 fakeram7_256x32
+Results store         2 halves x 64 entries                 2 fakeram7_128x64 and a flop
+                                                            array of 2,304 bits
 ====================  ====================================  ===============================
 
 Budget
@@ -448,10 +634,12 @@ about 3,400 cycles per CTU (the integer engine's measured 8x8 figure with two
 references) and 6,100 cycles (its own planned estimate), so 3,500 to 6,300
 cycles per CTU are expected. The current region (65,536 bytes at 10 bits with
 the stripes) takes about 3,300 cycles at the integer engine's read rate, and
-the intra estimate about 600 cycles in parallel with the search. These are
-estimates, except the fetch figures below, which the fetch engine's unit bench
-measured at 3840x512 with read latency uniform from 100 to 300 cycles, 32
-reads in flight and the search stand-in releasing slots and bands at once.
+the intra estimate about 600 cycles in parallel with the search. The intra
+estimate's unit bench measures 574.6 cycles (make test, row
+``unit_la_intra_rate``). The fetch engine's unit bench measured the figures
+below at 3840x512 with read latency uniform from 100 to 300 cycles, 32 reads
+in flight and the search stand-in releasing slots and bands at once. The other
+figures are estimates, and none has been measured.
 
 ============================================  =======================  ================================
 Case                                          Cycles per lowres CTU    Make target (test)

@@ -15,3 +15,9 @@ rtl/kme_fetch_rd.v
 rtl/kme_fetch_read.v
 rtl/kme_fetch_field.v
 rtl/kme_fetch.v
+rtl/kme_la_results.v
+rtl/kme_la_write_low.v
+rtl/kme_la_write_map.v
+rtl/kme_la_write.v
+rtl/kme_la_intra_pred.v
+rtl/kme_la_intra.v

@@ -49,6 +49,26 @@
 `define KME_LA_RESULT_WORDS     8
 
 // -----------------------------------------------------------------------------
+// Writer
+// -----------------------------------------------------------------------------
+`define KME_LA_WR_KIND_W        2
+`define KME_LA_WR_LOWRES        2'd0
+`define KME_LA_WR_MAP           2'd1
+`define KME_LA_WR_SUMMARY       2'd2
+// Bursts awaiting a response, the largest write limit of the submit check
+`define KME_LA_WR_RING          32
+`define KME_LA_WR_RING_W        5
+`define KME_LA_WR_LOW_DEPTH     8
+`define KME_LA_WR_MAP_DEPTH     4
+
+// Tag of a lowres tile read
+`define KME_LA_WT_ROW           3:0
+`define KME_LA_WT_HALF          4
+`define KME_LA_WT_ROW_END       5
+`define KME_LA_WT_SHORT         6
+`define KME_LA_WT_CTU_END       7
+
+// -----------------------------------------------------------------------------
 // Packed job entry, as captured at submit
 // -----------------------------------------------------------------------------
 // WIDTH and HEIGHT are the full-resolution picture, LOW_WIDTH and LOW_HEIGHT
@@ -143,6 +163,22 @@
 `define KME_LA_CB_SEARCH        0
 `define KME_LA_CB_INTRA         1
 `define KME_LA_CB_WRITE         2
+
+// -----------------------------------------------------------------------------
+// Intra estimate
+// -----------------------------------------------------------------------------
+// A tile read's tag holds the tile column and whether the tile is the next
+// tile row, read only for the below-left samples of the lower block row.
+`define KME_LA_IT_TCOL          1:0
+`define KME_LA_IT_NEXT          2
+`define KME_LA_INTRA_FIFO_DEPTH 4
+`define KME_LA_INTRA_LB_WORDS   256
+`define KME_LA_INTRA_LB_ADDR_W  8
+`define KME_LA_INTRA_LB_BANKS   3
+`define KME_LA_INTRA_LB_BANK_W  32
+`define KME_LA_INTRA_PART_W     14
+`define KME_LA_INTRA_DC_W       14
+`define KME_LA_INTRA_RSUM_W     13
 
 // -----------------------------------------------------------------------------
 // Reducing current path of the fetch engine
