@@ -16,10 +16,15 @@ rtl/kme_cur_buf.v
 rtl/kme_ctu_walk.v
 rtl/kme_regs.v
 rtl/kme_job_ctrl.v
+rtl/kme_fetch_span.v
 rtl/kme_fetch_ar.v
 rtl/kme_fetch_band.v
 rtl/kme_fetch_cur.v
+rtl/kme_fetch_lowcur.v
+rtl/kme_fetch_reduce.v
+rtl/kme_fetch_cur_path.v
 rtl/kme_fetch_rd.v
+rtl/kme_fetch_read.v
 rtl/kme_fetch_field.v
 rtl/kme_fetch.v
 rtl/kme_sad_array.v
