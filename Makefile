@@ -33,7 +33,8 @@ check: lint test test-verilator coverage coverage-frac elab formal mutants
 # warning is waived by name in rtl/lint/slang_frac_waivers.txt, and Verilator
 # waives the same ports in rtl/lint/waivers.vlt. The lookahead engine has no
 # top level yet, so Verilator lints each of its built units as a top and slang
-# takes them all as tops at once.
+# takes them all as tops at once. The fetch engine is linted there with the
+# lookahead engine's parameters, FIELD = 0 and REDUCE = 1.
 lint:
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_top \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(RTL_LIST)
@@ -50,8 +51,10 @@ lint:
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_intra \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_fetch -GFIELD=0 -GREDUCE=1 \
+	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
 	slang --top kme_la_regs --top kme_la_results --top kme_la_write --top kme_la_intra \
-	  -Weverything -f rtl/kme_macros.f -f $(LA_LIST)
+	  --top kme_fetch -G FIELD=0 -G REDUCE=1 -Weverything -f rtl/kme_macros.f -f $(LA_LIST)
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -156,6 +159,8 @@ elab:
 	$(ELAB_UNIT_CMD) kme_la_results -f $(LA_LIST)
 	$(ELAB_UNIT_CMD) kme_la_write -f $(LA_LIST)
 	$(ELAB_UNIT_CMD) kme_la_intra -f $(LA_LIST)
+	$(ELAB_UNIT_CMD) kme_fetch_lowcur -f $(LA_LIST)
+	$(ELAB_UNIT_CMD) kme_fetch_reduce -f $(LA_LIST)
 
 synth:
 	bash tools/synth.sh $(BUILD)/synth
