@@ -31,10 +31,11 @@ check: lint test test-verilator coverage coverage-frac elab formal mutants
 # The refinement engine leaves the fetch engine's field ports open, because
 # FIELD = 0 removes the logic behind them. Its slang run passes only when each
 # warning is waived by name in rtl/lint/slang_frac_waivers.txt, and Verilator
-# waives the same ports in rtl/lint/waivers.vlt. The lookahead engine has no
-# top level yet, so Verilator lints each of its built units as a top and slang
-# takes them all as tops at once. The fetch engine is linted there with the
-# lookahead engine's parameters, FIELD = 0 and REDUCE = 1.
+# waives the same ports in rtl/lint/waivers.vlt. The lookahead engine's own
+# units and its fetch engine, with FIELD = 0 and REDUCE = 1, are linted each as
+# a top by Verilator, and its top level by both tools. That top leaves open
+# the same fetch ports and the predictor unit's field beats, so its slang run
+# is held to rtl/lint/slang_la_waivers.txt.
 lint:
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_top \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(RTL_LIST)
@@ -53,8 +54,10 @@ lint:
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_fetch -GFIELD=0 -GREDUCE=1 \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
-	slang --top kme_la_regs --top kme_la_results --top kme_la_write --top kme_la_intra \
-	  --top kme_fetch -G FIELD=0 -G REDUCE=1 -Weverything -f rtl/kme_macros.f -f $(LA_LIST)
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_top \
+	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
+	python3 rtl/lint/slang_check.py rtl/lint/slang_la_waivers.txt -- \
+	  slang --top kme_la_top -Weverything -f rtl/kme_macros.f -f $(LA_LIST)
 
 # -----------------------------------------------------------------------------
 # Tests
