@@ -46,7 +46,10 @@ lint:
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_results \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
-	slang --top kme_la_regs --top kme_la_results -Weverything -f rtl/kme_macros.f -f $(LA_LIST)
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_write \
+	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
+	slang --top kme_la_regs --top kme_la_results --top kme_la_write -Weverything \
+	  -f rtl/kme_macros.f -f $(LA_LIST)
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -149,6 +152,7 @@ elab:
 	$(ELAB_FRAC_CMD) $(FRAC_LIST)
 	$(ELAB_LA_CMD) $(LA_LIST)
 	$(ELAB_UNIT_CMD) kme_la_results -f $(LA_LIST)
+	$(ELAB_UNIT_CMD) kme_la_write -f $(LA_LIST)
 
 synth:
 	bash tools/synth.sh $(BUILD)/synth
