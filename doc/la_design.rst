@@ -96,6 +96,16 @@ Port                   Connection
 An abort before the summary's response therefore ends the job as aborted, and
 an abort in the cycle of that response is held by job control's own rule.
 
+``kme_la_top`` connects the units by the ports of the Unit Ports section. The
+fetch engine takes a slot as full while any consumer holds it, so its
+``cb_slot_full`` is the OR of the three groups of the current buffer's
+``slot_full``. FIELD = 0 and COLOC = 0 remove the field paths of the fetch
+engine and the predictor unit, so the fetch engine's field parameters and
+write channel inputs are tied low and its write channel outputs are left
+open. The co-located rows and field beats still run between the two units as
+in the integer engine, and both ends hold them low. The search unit's own
+``done`` is not used, because the summary is written only after every entry.
+
 New Units
 =========
 
