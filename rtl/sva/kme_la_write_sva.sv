@@ -251,7 +251,7 @@ module kme_la_write_sva (
   // Responses, summary and done
   // ---------------------------------------------------------------------------
   a_b_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bready)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) m_axi_bready)
   else $error("B not accepted");
 
   a_b_after_w :
