@@ -16,7 +16,7 @@ FRAC_TOP_LIST  := dv/tests/frac_top.list
 SYS_TOP_LIST   := dv/tests/sys_top.list
 
 .PHONY: all check lint test test-unit test-top test-frac test-long test-verilator coverage coverage-full \
-  coverage-frac inputs model-test elab formal synth synth-frac synth-la-intra study pnr pnr-frac equiv equiv-frac netsim netsim-frac \
+  coverage-frac inputs model-test elab formal synth synth-frac synth-la synth-la-intra study pnr pnr-frac equiv equiv-frac netsim netsim-frac \
   mutants mutants-proofs \
   clean
 
@@ -31,9 +31,10 @@ check: lint test test-verilator coverage coverage-frac elab formal mutants
 # The refinement engine leaves the fetch engine's field ports open, because
 # FIELD = 0 removes the logic behind them. Its slang run passes only when each
 # warning is waived by name in rtl/lint/slang_frac_waivers.txt, and Verilator
-# waives the same ports in rtl/lint/waivers.vlt. The lookahead engine has no
-# top level yet, so Verilator lints each of its built units as a top and slang
-# takes them all as tops at once.
+# waives the same ports in rtl/lint/waivers.vlt. The lookahead engine leaves
+# open the same write channel outputs of its fetch engine and is linted whole
+# under its own slang waivers in rtl/lint/slang_la_waivers.txt, after each of
+# its new units is linted as its own top.
 lint:
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_top \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(RTL_LIST)
@@ -52,6 +53,10 @@ lint:
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
 	slang --top kme_la_regs --top kme_la_results --top kme_la_write --top kme_la_intra \
 	  -Weverything -f rtl/kme_macros.f -f $(LA_LIST)
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_top \
+	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
+	python3 rtl/lint/slang_check.py rtl/lint/slang_la_waivers.txt -- \
+	  slang --top kme_la_top -Weverything -f rtl/kme_macros.f -f $(LA_LIST)
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -162,6 +167,9 @@ synth:
 
 synth-frac:
 	bash tools/synth.sh $(BUILD)/synth_frac $(FRAC_LIST) kme_frac_top
+
+synth-la:
+	bash tools/synth.sh $(BUILD)/synth_la $(LA_LIST) kme_la_top
 
 # The lookahead intra estimate alone, whose ports have no delays set, so only
 # its paths between registers are timed

@@ -68,3 +68,28 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/kme_frac_top.v" -match "*'cb_rs_tag'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/kme_frac_top.v" -match "*'fin_valid'[1]*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/kme_frac_top.v" -match "*'fin_first'[1]*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/kme_frac_top.v" -match "*'fin_last'[1]*"
+
+// The lookahead engine has no stream, so it takes no trailer fields, and its
+// jobs end on the summary response, so the search unit's done is left open.
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'trl_tag'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'trl_status'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'done'"
+
+// FIELD = 0 removes the fetch engine's field writes, so the lookahead engine
+// leaves their write channel outputs open. Its writer owns the block's write
+// channels.
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'m_axi_awid'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'m_axi_awaddr'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'m_axi_awlen'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'m_axi_awsize'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'m_axi_awburst'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'m_axi_awlock'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'m_axi_awcache'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'m_axi_awprot'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'m_axi_awqos'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'m_axi_awvalid'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'m_axi_wdata'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'m_axi_wstrb'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'m_axi_wlast'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'m_axi_wvalid'"
+lint_off -rule PINCONNECTEMPTY -file "rtl/kme_la_top.v" -match "*'m_axi_bready'"
