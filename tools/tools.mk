@@ -23,8 +23,7 @@ ELAB_CMD = $(SYN_TOOL) lint --top kme_top --rules chip --no-latches \
   $(foreach m,$(ELAB_MACROS),--blackbox $(m)) $(foreach m,$(ELAB_MACROS),rtl/macros/$(m).v) -f
 ELAB_FRAC_CMD = $(SYN_TOOL) lint --top kme_frac_top --rules chip --no-latches \
   $(foreach m,$(ELAB_MACROS),--blackbox $(m)) $(foreach m,$(ELAB_MACROS),rtl/macros/$(m).v) -f
-# The lookahead engine's list holds its register unit alone for now
-ELAB_LA_CMD = $(SYN_TOOL) lint --top kme_la_regs --rules chip --no-latches \
+ELAB_LA_CMD = $(SYN_TOOL) lint --top kme_la_top --rules chip --no-latches \
   $(foreach m,$(ELAB_MACROS),--blackbox $(m)) $(foreach m,$(ELAB_MACROS),rtl/macros/$(m).v) -f
 # Any other unit as its own top, named after the command with its file list
 ELAB_UNIT_CMD = $(SYN_TOOL) lint --rules chip --no-latches \
