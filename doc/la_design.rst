@@ -601,3 +601,38 @@ the intra estimate about 600 cycles in parallel with the search. The intra
 estimate's unit bench measures 574.6 cycles (make test, row
 ``unit_la_intra_rate``). The other figures are estimates, and none has been
 measured.
+
+Synthesis
+=========
+
+``make synth-la`` synthesizes ``kme_la_top`` at the slow corner of ASAP7 with
+the SRAM macros, against the 3.0 ns clock and the port delays of
+``syn/kme.sdc``. The netlist has 603,164 cells, 107,328 registers and an area
+of 211,477 um2, of which the 88 macros (81 fakeram7_64x256, 5 fakeram7_256x32
+and 2 fakeram7_128x64) take 125,318 um2. It meets the clock by 1 ps by the
+layout estimate. The ten worst paths of the estimate are listed below.
+
+=====  =====  ======  ==========================  ================================
+Slack  Cells  Fanout  Start                       End
+=====  =====  ======  ==========================  ================================
+1      41     216     u_job_ctrl.active_reg[354]  u_fetch.u_band1.req_addr_reg[39]
+1      41     216     u_job_ctrl.active_reg[354]  u_fetch.u_band0.req_addr_reg[39]
+43     40     216     u_job_ctrl.active_reg[354]  u_fetch.u_band1.req_addr_reg[38]
+44     40     216     u_job_ctrl.active_reg[354]  u_fetch.u_band0.req_addr_reg[38]
+610    4      134     u_write.out_rd_reg          m_axi_wstrb[8]
+624    4      134     u_write.out_rd_reg          m_axi_wstrb[16]
+624    4      134     u_write.out_rd_reg          m_axi_wstrb[24]
+648    4      134     u_write.out_rd_reg          m_axi_wdata[82]
+1187   14     27      s_axil_araddr[2]            u_regs.r_data_reg[10]
+1200   13     27      s_axil_araddr[2]            u_regs.r_data_reg[29]
+=====  =====  ======  ==========================  ================================
+
+Slack is in picoseconds. No path of the estimate misses the clock, so none
+was pipelined. The two tightest paths run from the job word's TEN_BIT, which
+drives 216 loads, through the band reader's reference address into its
+request register. Before buffering, the netlist misses the clock by 130 ps
+(total 302 ps over four ends) on the reducing current path, from the walk's
+state register through a fanout of about 50 and a 40-bit ripple add into
+``pair_addr_reg`` of ``kme_fetch_lowcur``. Registering the row pair's offset
+ahead of that add, and replicating the job word's TEN_BIT, are the first steps
+if the layout misses there.
