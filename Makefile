@@ -16,7 +16,7 @@ FRAC_TOP_LIST  := dv/tests/frac_top.list
 SYS_TOP_LIST   := dv/tests/sys_top.list
 
 .PHONY: all check lint test test-unit test-top test-frac test-long test-verilator coverage coverage-full \
-  coverage-frac inputs model-test elab formal synth synth-frac synth-la-intra study pnr pnr-frac equiv equiv-frac netsim netsim-frac \
+  coverage-frac inputs model-test elab formal synth synth-frac synth-la synth-la-intra study pnr pnr-frac equiv equiv-frac netsim netsim-frac \
   mutants mutants-proofs \
   clean
 
@@ -31,11 +31,11 @@ check: lint test test-verilator coverage coverage-frac elab formal mutants
 # The refinement engine leaves the fetch engine's field ports open, because
 # FIELD = 0 removes the logic behind them. Its slang run passes only when each
 # warning is waived by name in rtl/lint/slang_frac_waivers.txt, and Verilator
-# waives the same ports in rtl/lint/waivers.vlt. The lookahead engine's own
-# units and its fetch engine, with FIELD = 0 and REDUCE = 1, are linted each as
-# a top by Verilator, and its top level by both tools. That top leaves open
-# the same fetch ports and the predictor unit's field beats, so its slang run
-# is held to rtl/lint/slang_la_waivers.txt.
+# waives the same ports in rtl/lint/waivers.vlt. The lookahead engine's new
+# units and its fetch engine (FIELD = 0, REDUCE = 1) are linted each as a top,
+# and its top level is linted whole. That top leaves open the same write
+# channel outputs of its fetch engine, so its slang run is held to its own
+# waivers in rtl/lint/slang_la_waivers.txt.
 lint:
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_top \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(RTL_LIST)
@@ -54,6 +54,8 @@ lint:
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_fetch -GFIELD=0 -GREDUCE=1 \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
+	slang --top kme_la_regs --top kme_la_results --top kme_la_write --top kme_la_intra \
+	  -Weverything -f rtl/kme_macros.f -f $(LA_LIST)
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_top \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
 	python3 rtl/lint/slang_check.py rtl/lint/slang_la_waivers.txt -- \
@@ -170,6 +172,9 @@ synth:
 
 synth-frac:
 	bash tools/synth.sh $(BUILD)/synth_frac $(FRAC_LIST) kme_frac_top
+
+synth-la:
+	bash tools/synth.sh $(BUILD)/synth_la $(LA_LIST) kme_la_top
 
 # The lookahead intra estimate alone, whose ports have no delays set, so only
 # its paths between registers are timed

@@ -28,7 +28,7 @@ module kme_la_top (
     output wire [`KME_AXIL_DATA_W-1:0] s_axil_rdata,
     output wire [                 1:0] s_axil_rresp,
 
-    // AXI4 manager
+    // AXI4 manager, read channels
     output wire [  `KME_AXI_ID_W-1:0] m_axi_arid,
     output wire [`KME_AXI_ADDR_W-1:0] m_axi_araddr,
     output wire [                7:0] m_axi_arlen,
@@ -46,6 +46,8 @@ module kme_la_top (
     input  wire                       m_axi_rlast,
     input  wire                       m_axi_rvalid,
     output wire                       m_axi_rready,
+
+    // AXI4 manager, write channels
     output wire [  `KME_AXI_ID_W-1:0] m_axi_awid,
     output wire [`KME_AXI_ADDR_W-1:0] m_axi_awaddr,
     output wire [                7:0] m_axi_awlen,
@@ -69,12 +71,7 @@ module kme_la_top (
 
     output wire irq
 );
-
   localparam N = `KME_LA_CONSUMERS;
-  localparam TW = `KME_TAG_W;
-  localparam SEARCH = `KME_LA_CB_SEARCH;
-  localparam INTRA = `KME_LA_CB_INTRA;
-  localparam WRITE = `KME_LA_CB_WRITE;
 
   // ---------------------------------------------------------------------------
   // Interconnect
@@ -101,87 +98,73 @@ module kme_la_top (
   wire                            job_stop;
   wire [         `KME_LJOB_W-1:0] job_active;
 
-  wire                            ctu_valid;
-  wire                            ctu_ready;
-  wire [      `KME_CTU_IDX_W-1:0] ctu_col;
-  wire [      `KME_CTU_IDX_W-1:0] ctu_row;
-  wire                            ctu_row_first;
-  wire                            ctu_row_last;
-  wire                            ctu_last;
+  wire                            search_ctu_valid;
+  wire                            search_ctu_ready;
+  wire [      `KME_CTU_IDX_W-1:0] search_ctu_col;
+  wire [      `KME_CTU_IDX_W-1:0] search_ctu_row;
+  wire                            search_ctu_row_first;
+  wire                            search_ctu_row_last;
+  wire                            search_ctu_last;
 
   wire                            fetch_idle;
   wire                            fetch_err_valid;
   wire [     `KME_AXI_ADDR_W-1:0] fetch_err_addr;
   wire [          `KME_SRC_W-1:0] fetch_err_src;
   wire [                     1:0] fetch_err_resp;
-  wire                            row_release;
-
   wire                            write_idle;
+  wire                            write_done;
   wire                            write_err_valid;
   wire [     `KME_AXI_ADDR_W-1:0] write_err_addr;
   wire [          `KME_SRC_W-1:0] write_err_src;
   wire [                     1:0] write_err_resp;
-  wire                            write_done;
-
-  wire                            err_valid;
-  wire [     `KME_AXI_ADDR_W-1:0] err_addr;
-  wire [          `KME_SRC_W-1:0] err_src;
-  wire [                     1:0] err_resp;
-  wire                            engine_idle;
-  wire                            units_idle;
   wire                            search_idle;
   wire                            pred_idle;
   wire                            intra_idle;
   wire                            results_idle;
-  // The search's own done is implied by the summary, which needs every entry
-  // verilator lint_off UNUSEDSIGNAL
-  wire                            search_done;
-  // verilator lint_on UNUSEDSIGNAL
+  wire                            row_release;
 
+  wire                            memory_idle;
+  wire                            compute_idle;
+  wire                            err_valid;
+  wire [     `KME_AXI_ADDR_W-1:0] err_addr;
+  wire [          `KME_SRC_W-1:0] err_src;
+  wire [                     1:0] err_resp;
   wire                            trl_valid;
-  wire                            trl_ready;
-  // The block has no stream, so the trailer's fields go nowhere
-  // verilator lint_off UNUSEDSIGNAL
-  wire [                    15:0] trl_tag;
-  wire [       `KME_STATUS_W-1:0] trl_status;
-  // verilator lint_on UNUSEDSIGNAL
-  wire                            trl_sent;
 
-  // Job fields
-  wire [      `KME_LA_REFS_W-1:0] prm_refs;
-  wire                            prm_two_ref;
+  // Job parameters that the units take in another form
   wire                            prm_no_ref;
+  wire                            prm_two_ref;
 
   // Window write and guard nets, one set per reference
   wire [                     1:0] win_wr_valid;
   wire [                     1:0] win_wr_ready;
-  wire [     `KME_RING_ROW_W-1:0] win_wr_row         [0:1];
-  wire [     `KME_RING_ROW_W-1:0] win_wr_count       [0:1];
-  wire [         `KME_WORD_W-1:0] win_wr_word        [0:1];
-  wire [                     1:0] win_wr_en          [0:1];
-  wire [      `KME_PAIR_BITS-1:0] win_wr_data        [0:1];
+  wire [     `KME_RING_ROW_W-1:0] win_wr_row           [0:1];
+  wire [     `KME_RING_ROW_W-1:0] win_wr_count         [0:1];
+  wire [         `KME_WORD_W-1:0] win_wr_word          [0:1];
+  wire [                     1:0] win_wr_en            [0:1];
+  wire [      `KME_PAIR_BITS-1:0] win_wr_data          [0:1];
   wire [                     1:0] win_gd_restart;
-  wire [      `KME_CTU_IDX_W-1:0] win_gd_restart_band[0:1];
-  wire [         `KME_WORD_W-1:0] win_gd_restart_word[0:1];
+  wire [      `KME_CTU_IDX_W-1:0] win_gd_restart_band  [0:1];
+  wire [         `KME_WORD_W-1:0] win_gd_restart_word  [0:1];
   wire [                     1:0] win_gd_claim;
   wire [                     1:0] win_gd_land;
   wire [                     1:0] win_gd_release;
-  wire [         `KME_WORD_W-1:0] win_gd_release_word[0:1];
-  wire [      `KME_CTU_IDX_W-1:0] win_gd_band        [0:1];
-  wire [         `KME_WORD_W-1:0] win_gd_lo          [0:1];
-  wire [         `KME_WORD_W-1:0] win_gd_mid         [0:1];
-  wire [         `KME_WORD_W-1:0] win_gd_hi          [0:1];
+  wire [         `KME_WORD_W-1:0] win_gd_release_word  [0:1];
+  wire [      `KME_CTU_IDX_W-1:0] win_gd_band          [0:1];
+  wire [         `KME_WORD_W-1:0] win_gd_lo            [0:1];
+  wire [         `KME_WORD_W-1:0] win_gd_mid           [0:1];
+  wire [         `KME_WORD_W-1:0] win_gd_hi            [0:1];
   wire [                     1:0] win_rd_valid;
   wire [                     1:0] win_rd_ready;
-  wire [           `KME_XE_W-1:0] win_rd_x           [0:1];
-  wire [           `KME_YE_W-1:0] win_rd_y           [0:1];
-  wire [                     1:0] win_rd_use         [0:1];
-  wire [          `KME_TAG_W-1:0] win_rd_tag         [0:1];
+  wire [           `KME_XE_W-1:0] win_rd_x             [0:1];
+  wire [           `KME_YE_W-1:0] win_rd_y             [0:1];
+  wire [                     1:0] win_rd_use           [0:1];
+  wire [          `KME_TAG_W-1:0] win_rd_tag           [0:1];
   wire [                     1:0] win_rs_valid;
-  wire [          `KME_TAG_W-1:0] win_rs_tag         [0:1];
-  wire [      `KME_TILE_BITS-1:0] win_rs_tile        [0:1];
+  wire [          `KME_TAG_W-1:0] win_rs_tag           [0:1];
+  wire [      `KME_TILE_BITS-1:0] win_rs_tile          [0:1];
 
-  // Current buffer nets, consumer k in its own bits
+  // Current CTU buffer nets, consumer k in the k-th field of each vector
   wire                            cb_wr_valid;
   wire                            cb_wr_ready;
   wire [                     1:0] cb_wr_slot;
@@ -191,21 +174,21 @@ module kme_la_top (
   wire [      `KME_PAIR_BITS-1:0] cb_wr_data;
   wire                            cb_fill_done;
   wire [                     1:0] cb_fill_slot;
+  wire [                     3:0] cb_slot_held;
   wire [                   N-1:0] cb_release_valid;
   wire [                 2*N-1:0] cb_release_slot;
   wire [                 4*N-1:0] cb_slot_full;
-  wire [                     3:0] cb_slot_used;
   wire [                   N-1:0] cb_rd_valid;
   wire [                   N-1:0] cb_rd_ready;
   wire [                 2*N-1:0] cb_rd_slot;
   wire [                 2*N-1:0] cb_rd_trow;
   wire [                 2*N-1:0] cb_rd_tcol;
-  wire [                N*TW-1:0] cb_rd_tag;
+  wire [        N*`KME_TAG_W-1:0] cb_rd_tag;
   wire [                   N-1:0] cb_rs_valid;
-  wire [                  TW-1:0] cb_rs_tag;
+  wire [          `KME_TAG_W-1:0] cb_rs_tag;
   wire [      `KME_TILE_BITS-1:0] cb_rs_tile;
 
-  // Search to results
+  // Search to results nets
   wire                            res_ctu_valid;
   wire                            res_ctu_ready;
   wire [        `KME_REC_IDX_W:0] res_ctu_nrec;
@@ -223,7 +206,7 @@ module kme_la_top (
   wire [         `KME_MV_X_W-1:0] res_done_pmv_x;
   wire [         `KME_MV_Y_W-1:0] res_done_pmv_y;
 
-  // Search to predictors
+  // Predictor nets
   wire                            pctu_valid;
   wire                            pctu_ready;
   wire                            pctu_half;
@@ -254,7 +237,21 @@ module kme_la_top (
   wire                            prt_half;
   wire                            prt_drop;
 
-  // Intra estimate and results
+  // Field nets between the fetch engine and the predictor unit, both of whose
+  // field paths are removed by their parameters
+  wire                            cl_wr_valid;
+  wire [                     1:0] cl_wr_slot;
+  wire [                     1:0] cl_wr_urow;
+  wire [     `KME_AXI_DATA_W-1:0] cl_wr_data;
+  wire                            fw_valid;
+  wire                            fw_ready;
+  wire [      `KME_CTU_IDX_W-1:0] fw_col;
+  wire [      `KME_CTU_IDX_W-1:0] fw_row;
+  wire [                     1:0] fw_urow;
+  wire [     `KME_AXI_STRB_W-1:0] fw_strb;
+  wire [     `KME_AXI_DATA_W-1:0] fw_data;
+
+  // Intra estimate and results nets
   wire                            ia_valid;
   wire                            ia_ready;
   wire                            ia_half;
@@ -265,7 +262,7 @@ module kme_la_top (
   wire [`KME_LA_INTRA_COST_W-1:0] ir_cost;
   wire [`KME_LA_INTRA_MODE_W-1:0] ir_mode;
 
-  // Map rows and summary
+  // Map beats and summary
   wire                            mw_valid;
   wire                            mw_ready;
   wire [      `KME_CTU_IDX_W-1:0] mw_col;
@@ -279,29 +276,22 @@ module kme_la_top (
   wire [    `KME_LA_SUM_BITS-1:0] sum_data;
 
   // ---------------------------------------------------------------------------
-  // Job fields
-  // ---------------------------------------------------------------------------
-  assign prm_refs = job_active[`KME_LJ_REFS];
-  assign prm_two_ref = (prm_refs == 2'd2);
-  assign prm_no_ref = (prm_refs == 2'd0);
-
-  // ---------------------------------------------------------------------------
   // Job end and errors
   // ---------------------------------------------------------------------------
-  // A read error and a write error in one cycle report the read error. The
-  // summary's OKAY response is the job's completion, and the block has no
-  // stream, so each trailer is taken at once.
-  assign err_valid = fetch_err_valid | write_err_valid;
-  assign err_addr = fetch_err_valid ? fetch_err_addr : write_err_addr;
-  assign err_src = fetch_err_valid ? fetch_err_src : write_err_src;
-  assign err_resp = fetch_err_valid ? fetch_err_resp : write_err_resp;
-  assign engine_idle = fetch_idle && write_idle;
-  assign units_idle = search_idle && pred_idle && intra_idle && results_idle;
-  assign trl_ready = 1'b1;
-  assign trl_sent = trl_valid;
+  assign prm_no_ref   = (job_active[`KME_LJ_REFS] == 2'd0);
+  assign prm_two_ref  = (job_active[`KME_LJ_REFS] == 2'd2);
 
-  // The fetch engine may refill a slot once no consumer holds it
-  assign cb_slot_used = cb_slot_full[4*SEARCH+:4] | cb_slot_full[4*INTRA+:4] | cb_slot_full[4*WRITE+:4];
+  // A read error and a write error in one cycle report the read error.
+  assign err_valid    = fetch_err_valid | write_err_valid;
+  assign err_addr     = fetch_err_valid ? fetch_err_addr : write_err_addr;
+  assign err_src      = fetch_err_valid ? fetch_err_src : write_err_src;
+  assign err_resp     = fetch_err_valid ? fetch_err_resp : write_err_resp;
+
+  assign memory_idle  = fetch_idle & write_idle;
+  assign compute_idle = search_idle & pred_idle & intra_idle & results_idle;
+
+  // A slot is free for the fetch engine once every consumer has released it
+  assign cb_slot_held = cb_slot_full[3:0] | cb_slot_full[7:4] | cb_slot_full[11:8];
 
   // ---------------------------------------------------------------------------
   // Job control
@@ -349,7 +339,8 @@ module kme_la_top (
       .irq           (irq)
   );
 
-  // The walk covers the lowres picture
+  // The block has no stream, so each job's end is recorded in the cycle after
+  // job control raises it.
   kme_job_ctrl #(
       .JOB_W     (`KME_LJOB_W),
       .TAG_LSB   (`KME_LJ_JOB_TAG_LSB),
@@ -366,25 +357,25 @@ module kme_la_top (
       .job_clear           (job_clear),
       .job_stop            (job_stop),
       .job_active          (job_active),
-      .search_ctu_valid    (ctu_valid),
-      .search_ctu_ready    (ctu_ready),
-      .search_ctu_col      (ctu_col),
-      .search_ctu_row      (ctu_row),
-      .search_ctu_row_first(ctu_row_first),
-      .search_ctu_row_last (ctu_row_last),
-      .search_ctu_last     (ctu_last),
-      .fetch_idle          (engine_idle),
+      .search_ctu_valid    (search_ctu_valid),
+      .search_ctu_ready    (search_ctu_ready),
+      .search_ctu_col      (search_ctu_col),
+      .search_ctu_row      (search_ctu_row),
+      .search_ctu_row_first(search_ctu_row_first),
+      .search_ctu_row_last (search_ctu_row_last),
+      .search_ctu_last     (search_ctu_last),
+      .fetch_idle          (memory_idle),
       .fetch_err_valid     (err_valid),
       .fetch_err_addr      (err_addr),
       .fetch_err_src       (err_src),
       .fetch_err_resp      (err_resp),
-      .search_idle         (units_idle),
+      .search_idle         (compute_idle),
       .search_done         (write_done),
       .trl_valid           (trl_valid),
-      .trl_ready           (trl_ready),
-      .trl_tag             (trl_tag),
-      .trl_status          (trl_status),
-      .trl_sent            (trl_sent),
+      .trl_ready           (1'b1),
+      .trl_tag             (),
+      .trl_status          (),
+      .trl_sent            (trl_valid),
       .sts_busy            (sts_busy),
       .sts_draining        (sts_draining),
       .ev_done             (ev_done),
@@ -401,10 +392,11 @@ module kme_la_top (
   );
 
   // ---------------------------------------------------------------------------
-  // Fetch engine, reducing current path and lowres stripes
+  // Fetch engine, reducing current path and read channels
   // ---------------------------------------------------------------------------
-  // FIELD = 0 removes the field path, so its ports are left open and the
-  // writer owns the write channels.
+  // FIELD = 0 removes the field reads and writes, so the field parameters are
+  // tied low, the write channel inputs are tied idle and their outputs are
+  // left open. The writer owns the block's write channels.
   kme_fetch #(
       .FIELD (0),
       .REDUCE(1)
@@ -419,20 +411,20 @@ module kme_la_top (
       .prm_pitch           (job_active[`KME_LJ_PIC_PITCH]),
       .prm_width           (job_active[`KME_LJ_LOW_WIDTH]),
       .prm_height          (job_active[`KME_LJ_LOW_HEIGHT]),
+      .prm_cur_width       (job_active[`KME_LJ_WIDTH]),
+      .prm_cur_height      (job_active[`KME_LJ_HEIGHT]),
+      .prm_ref_pitch       (job_active[`KME_LJ_REF_PITCH]),
+      .prm_no_ref          (prm_no_ref),
       .prm_range_x         (job_active[`KME_LJ_RX]),
       .prm_range_y         (job_active[`KME_LJ_RY]),
       .prm_two_ref         (prm_two_ref),
       .prm_ten_bit         (job_active[`KME_LJ_TEN_BIT]),
       .prm_rd_limit        (job_active[`KME_LJ_RD_LIMIT]),
-      .prm_cur_width       (job_active[`KME_LJ_WIDTH]),
-      .prm_cur_height      (job_active[`KME_LJ_HEIGHT]),
-      .prm_ref_pitch       (job_active[`KME_LJ_REF_PITCH]),
-      .prm_no_ref          (prm_no_ref),
-      .prm_frd_base        (),
-      .prm_fwr_base        (),
-      .prm_field_pitch     (),
-      .prm_coloc           (),
-      .prm_field_wr        (),
+      .prm_frd_base        ({`KME_AXI_ADDR_W{1'b0}}),
+      .prm_fwr_base        ({`KME_AXI_ADDR_W{1'b0}}),
+      .prm_field_pitch     (16'd0),
+      .prm_coloc           (1'b0),
+      .prm_field_wr        (1'b0),
       .row_release         (row_release),
       .m_axi_arid          (m_axi_arid),
       .m_axi_araddr        (m_axi_araddr),
@@ -461,15 +453,15 @@ module kme_la_top (
       .m_axi_awprot        (),
       .m_axi_awqos         (),
       .m_axi_awvalid       (),
-      .m_axi_awready       (),
+      .m_axi_awready       (1'b0),
       .m_axi_wdata         (),
       .m_axi_wstrb         (),
       .m_axi_wlast         (),
       .m_axi_wvalid        (),
-      .m_axi_wready        (),
-      .m_axi_bid           (),
-      .m_axi_bresp         (),
-      .m_axi_bvalid        (),
+      .m_axi_wready        (1'b0),
+      .m_axi_bid           ({`KME_AXI_ID_W{1'b0}}),
+      .m_axi_bresp         (2'd0),
+      .m_axi_bvalid        (1'b0),
       .m_axi_bready        (),
       .win0_wr_valid       (win_wr_valid[0]),
       .win0_wr_ready       (win_wr_ready[0]),
@@ -508,18 +500,18 @@ module kme_la_top (
       .cb_wr_data          (cb_wr_data),
       .cb_fill_done        (cb_fill_done),
       .cb_fill_slot        (cb_fill_slot),
-      .cb_slot_full        (cb_slot_used),
-      .cl_wr_valid         (),
-      .cl_wr_slot          (),
-      .cl_wr_urow          (),
-      .cl_wr_data          (),
-      .fw_valid            (),
-      .fw_ready            (),
-      .fw_col              (),
-      .fw_row              (),
-      .fw_urow             (),
-      .fw_strb             (),
-      .fw_data             (),
+      .cb_slot_full        (cb_slot_held),
+      .cl_wr_valid         (cl_wr_valid),
+      .cl_wr_slot          (cl_wr_slot),
+      .cl_wr_urow          (cl_wr_urow),
+      .cl_wr_data          (cl_wr_data),
+      .fw_valid            (fw_valid),
+      .fw_ready            (fw_ready),
+      .fw_col              (fw_col),
+      .fw_row              (fw_row),
+      .fw_urow             (fw_urow),
+      .fw_strb             (fw_strb),
+      .fw_data             (fw_data),
       .err_valid           (fetch_err_valid),
       .err_addr            (fetch_err_addr),
       .err_src             (fetch_err_src),
@@ -528,7 +520,7 @@ module kme_la_top (
   );
 
   // ---------------------------------------------------------------------------
-  // Window memory, one ring per reference, and the current buffer
+  // Window memory, one lowres ring per reference
   // ---------------------------------------------------------------------------
   genvar ref_index;
   generate
@@ -568,6 +560,9 @@ module kme_la_top (
     end
   endgenerate
 
+  // ---------------------------------------------------------------------------
+  // Current CTU buffer: search, intra estimate and writer
+  // ---------------------------------------------------------------------------
   kme_cur_buf #(
       .CONSUMERS(N)
   ) u_cur_buf (
@@ -598,7 +593,7 @@ module kme_la_top (
   );
 
   // ---------------------------------------------------------------------------
-  // Search on 8x8 blocks and its predictors
+  // Search controller, 8x8 blocks on the lowres pictures
   // ---------------------------------------------------------------------------
   kme_search u_search (
       .clk                 (clk),
@@ -617,23 +612,23 @@ module kme_la_top (
       .prm_cap             (job_active[`KME_LJ_CAP]),
       .prm_early           (job_active[`KME_LJ_EARLY]),
       .prm_cost_table      (job_active[`KME_LJ_COST]),
-      .ctu_valid           (ctu_valid),
-      .ctu_ready           (ctu_ready),
-      .ctu_col             (ctu_col),
-      .ctu_row             (ctu_row),
-      .ctu_row_first       (ctu_row_first),
-      .ctu_row_last        (ctu_row_last),
-      .ctu_last            (ctu_last),
-      .cb_slot_full        (cb_slot_full[4*SEARCH+:4]),
-      .cb_release_valid    (cb_release_valid[SEARCH]),
-      .cb_release_slot     (cb_release_slot[2*SEARCH+:2]),
-      .cb_rd_valid         (cb_rd_valid[SEARCH]),
-      .cb_rd_ready         (cb_rd_ready[SEARCH]),
-      .cb_rd_slot          (cb_rd_slot[2*SEARCH+:2]),
-      .cb_rd_trow          (cb_rd_trow[2*SEARCH+:2]),
-      .cb_rd_tcol          (cb_rd_tcol[2*SEARCH+:2]),
-      .cb_rd_tag           (cb_rd_tag[TW*SEARCH+:TW]),
-      .cb_rs_valid         (cb_rs_valid[SEARCH]),
+      .ctu_valid           (search_ctu_valid),
+      .ctu_ready           (search_ctu_ready),
+      .ctu_col             (search_ctu_col),
+      .ctu_row             (search_ctu_row),
+      .ctu_row_first       (search_ctu_row_first),
+      .ctu_row_last        (search_ctu_row_last),
+      .ctu_last            (search_ctu_last),
+      .cb_slot_full        (cb_slot_full[4*`KME_LA_CB_SEARCH+:4]),
+      .cb_release_valid    (cb_release_valid[`KME_LA_CB_SEARCH]),
+      .cb_release_slot     (cb_release_slot[2*`KME_LA_CB_SEARCH+:2]),
+      .cb_rd_valid         (cb_rd_valid[`KME_LA_CB_SEARCH]),
+      .cb_rd_ready         (cb_rd_ready[`KME_LA_CB_SEARCH]),
+      .cb_rd_slot          (cb_rd_slot[2*`KME_LA_CB_SEARCH+:2]),
+      .cb_rd_trow          (cb_rd_trow[2*`KME_LA_CB_SEARCH+:2]),
+      .cb_rd_tcol          (cb_rd_tcol[2*`KME_LA_CB_SEARCH+:2]),
+      .cb_rd_tag           (cb_rd_tag[`KME_TAG_W*`KME_LA_CB_SEARCH+:`KME_TAG_W]),
+      .cb_rs_valid         (cb_rs_valid[`KME_LA_CB_SEARCH]),
       .cb_rs_tag           (cb_rs_tag),
       .cb_rs_tile          (cb_rs_tile),
       .win0_gd_band        (win_gd_band[0]),
@@ -709,11 +704,12 @@ module kme_la_top (
       .prt_half            (prt_half),
       .prt_drop            (prt_drop),
       .idle                (search_idle),
-      .done                (search_done)
+      .done                ()
   );
 
-  // COLOC = 0 removes the co-located store and the field writer, so their
-  // inputs are tied low and the field beats are left open.
+  // ---------------------------------------------------------------------------
+  // Predictors, without the co-located path
+  // ---------------------------------------------------------------------------
   kme_pred #(
       .COLOC(0)
   ) u_pred (
@@ -764,17 +760,17 @@ module kme_la_top (
       .rt_ready    (prt_ready),
       .rt_half     (prt_half),
       .rt_drop     (prt_drop),
-      .cl_wr_valid (1'b0),
-      .cl_wr_slot  (2'd0),
-      .cl_wr_urow  (2'd0),
-      .cl_wr_data  ({`KME_AXI_DATA_W{1'b0}}),
-      .fw_valid    (),
-      .fw_ready    (1'b0),
-      .fw_col      (),
-      .fw_row      (),
-      .fw_urow     (),
-      .fw_strb     (),
-      .fw_data     (),
+      .cl_wr_valid (cl_wr_valid),
+      .cl_wr_slot  (cl_wr_slot),
+      .cl_wr_urow  (cl_wr_urow),
+      .cl_wr_data  (cl_wr_data),
+      .fw_valid    (fw_valid),
+      .fw_ready    (fw_ready),
+      .fw_col      (fw_col),
+      .fw_row      (fw_row),
+      .fw_urow     (fw_urow),
+      .fw_strb     (fw_strb),
+      .fw_data     (fw_data),
       .idle        (pred_idle)
   );
 
@@ -793,18 +789,18 @@ module kme_la_top (
       .ia_valid        (ia_valid),
       .ia_ready        (ia_ready),
       .ia_half         (ia_half),
-      .cb_slot_full    (cb_slot_full[4*INTRA+:4]),
-      .cb_rd_valid     (cb_rd_valid[INTRA]),
-      .cb_rd_ready     (cb_rd_ready[INTRA]),
-      .cb_rd_slot      (cb_rd_slot[2*INTRA+:2]),
-      .cb_rd_trow      (cb_rd_trow[2*INTRA+:2]),
-      .cb_rd_tcol      (cb_rd_tcol[2*INTRA+:2]),
-      .cb_rd_tag       (cb_rd_tag[TW*INTRA+:TW]),
-      .cb_rs_valid     (cb_rs_valid[INTRA]),
+      .cb_slot_full    (cb_slot_full[4*`KME_LA_CB_INTRA+:4]),
+      .cb_rd_valid     (cb_rd_valid[`KME_LA_CB_INTRA]),
+      .cb_rd_ready     (cb_rd_ready[`KME_LA_CB_INTRA]),
+      .cb_rd_slot      (cb_rd_slot[2*`KME_LA_CB_INTRA+:2]),
+      .cb_rd_trow      (cb_rd_trow[2*`KME_LA_CB_INTRA+:2]),
+      .cb_rd_tcol      (cb_rd_tcol[2*`KME_LA_CB_INTRA+:2]),
+      .cb_rd_tag       (cb_rd_tag[`KME_TAG_W*`KME_LA_CB_INTRA+:`KME_TAG_W]),
+      .cb_rs_valid     (cb_rs_valid[`KME_LA_CB_INTRA]),
       .cb_rs_tag       (cb_rs_tag),
       .cb_rs_tile      (cb_rs_tile),
-      .cb_release_valid(cb_release_valid[INTRA]),
-      .cb_release_slot (cb_release_slot[2*INTRA+:2]),
+      .cb_release_valid(cb_release_valid[`KME_LA_CB_INTRA]),
+      .cb_release_slot (cb_release_slot[2*`KME_LA_CB_INTRA+:2]),
       .ir_valid        (ir_valid),
       .ir_ready        (ir_ready),
       .ir_half         (ir_half),
@@ -814,14 +810,14 @@ module kme_la_top (
   );
 
   // ---------------------------------------------------------------------------
-  // Results
+  // Results: entries, best choice, sums and map beats
   // ---------------------------------------------------------------------------
   kme_la_results u_results (
       .clk           (clk),
       .rst_n         (rst_n),
       .job_clear     (job_clear),
       .job_stop      (job_stop),
-      .prm_refs      (prm_refs),
+      .prm_refs      (job_active[`KME_LJ_REFS]),
       .prm_low_width (job_active[`KME_LJ_LOW_WIDTH]),
       .prm_low_height(job_active[`KME_LJ_LOW_HEIGHT]),
       .prm_tag       (job_active[`KME_LJ_JOB_TAG]),
@@ -865,7 +861,7 @@ module kme_la_top (
   );
 
   // ---------------------------------------------------------------------------
-  // Writer
+  // Writer: lowres rows, map rows, summary and the write channels
   // ---------------------------------------------------------------------------
   kme_la_write u_write (
       .clk             (clk),
@@ -882,18 +878,18 @@ module kme_la_top (
       .prm_map_pitch   (job_active[`KME_LJ_MAP_PITCH]),
       .prm_sum_addr    (job_active[`KME_LJ_SUM_ADDR]),
       .prm_wr_limit    (job_active[`KME_LJ_WR_LIMIT]),
-      .cb_slot_full    (cb_slot_full[4*WRITE+:4]),
-      .cb_rd_valid     (cb_rd_valid[WRITE]),
-      .cb_rd_ready     (cb_rd_ready[WRITE]),
-      .cb_rd_slot      (cb_rd_slot[2*WRITE+:2]),
-      .cb_rd_trow      (cb_rd_trow[2*WRITE+:2]),
-      .cb_rd_tcol      (cb_rd_tcol[2*WRITE+:2]),
-      .cb_rd_tag       (cb_rd_tag[TW*WRITE+:TW]),
-      .cb_rs_valid     (cb_rs_valid[WRITE]),
+      .cb_slot_full    (cb_slot_full[4*`KME_LA_CB_WRITE+:4]),
+      .cb_rd_valid     (cb_rd_valid[`KME_LA_CB_WRITE]),
+      .cb_rd_ready     (cb_rd_ready[`KME_LA_CB_WRITE]),
+      .cb_rd_slot      (cb_rd_slot[2*`KME_LA_CB_WRITE+:2]),
+      .cb_rd_trow      (cb_rd_trow[2*`KME_LA_CB_WRITE+:2]),
+      .cb_rd_tcol      (cb_rd_tcol[2*`KME_LA_CB_WRITE+:2]),
+      .cb_rd_tag       (cb_rd_tag[`KME_TAG_W*`KME_LA_CB_WRITE+:`KME_TAG_W]),
+      .cb_rs_valid     (cb_rs_valid[`KME_LA_CB_WRITE]),
       .cb_rs_tag       (cb_rs_tag),
       .cb_rs_tile      (cb_rs_tile),
-      .cb_release_valid(cb_release_valid[WRITE]),
-      .cb_release_slot (cb_release_slot[2*WRITE+:2]),
+      .cb_release_valid(cb_release_valid[`KME_LA_CB_WRITE]),
+      .cb_release_slot (cb_release_slot[2*`KME_LA_CB_WRITE+:2]),
       .mw_valid        (mw_valid),
       .mw_ready        (mw_ready),
       .mw_col          (mw_col),
