@@ -17,7 +17,7 @@ SYS_TOP_LIST   := dv/tests/sys_top.list
 LA_TOP_LIST    := dv/tests/la_top.list
 
 .PHONY: all check lint test test-unit test-top test-frac test-long test-verilator coverage coverage-full \
-  coverage-frac test-la inputs model-test elab formal synth synth-frac synth-la-intra study pnr pnr-frac equiv equiv-frac netsim netsim-frac \
+  coverage-frac test-la inputs model-test elab formal synth synth-frac synth-la synth-la-intra study pnr pnr-frac equiv equiv-frac netsim netsim-frac \
   mutants mutants-proofs \
   clean
 
@@ -32,9 +32,11 @@ check: lint test test-verilator coverage coverage-frac elab formal mutants
 # The refinement engine leaves the fetch engine's field ports open, because
 # FIELD = 0 removes the logic behind them. Its slang run passes only when each
 # warning is waived by name in rtl/lint/slang_frac_waivers.txt, and Verilator
-# waives the same ports in rtl/lint/waivers.vlt. The lookahead engine has no
-# top level yet, so Verilator lints each of its built units as a top and slang
-# takes them all as tops at once.
+# waives the same ports in rtl/lint/waivers.vlt. The lookahead engine's new
+# units and its fetch engine (FIELD = 0, REDUCE = 1) are linted each as a top,
+# and its top level is linted whole. That top leaves open the same write
+# channel outputs of its fetch engine, so its slang run is held to its own
+# waivers in rtl/lint/slang_la_waivers.txt.
 lint:
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_top \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(RTL_LIST)
@@ -51,8 +53,14 @@ lint:
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_intra \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_fetch -GFIELD=0 -GREDUCE=1 \
+	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
 	slang --top kme_la_regs --top kme_la_results --top kme_la_write --top kme_la_intra \
 	  -Weverything -f rtl/kme_macros.f -f $(LA_LIST)
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_top \
+	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
+	python3 rtl/lint/slang_check.py rtl/lint/slang_la_waivers.txt -- \
+	  slang --top kme_la_top -Weverything -f rtl/kme_macros.f -f $(LA_LIST)
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -162,12 +170,17 @@ elab:
 	$(ELAB_UNIT_CMD) kme_la_results -f $(LA_LIST)
 	$(ELAB_UNIT_CMD) kme_la_write -f $(LA_LIST)
 	$(ELAB_UNIT_CMD) kme_la_intra -f $(LA_LIST)
+	$(ELAB_UNIT_CMD) kme_fetch_lowcur -f $(LA_LIST)
+	$(ELAB_UNIT_CMD) kme_fetch_reduce -f $(LA_LIST)
 
 synth:
 	bash tools/synth.sh $(BUILD)/synth
 
 synth-frac:
 	bash tools/synth.sh $(BUILD)/synth_frac $(FRAC_LIST) kme_frac_top
+
+synth-la:
+	bash tools/synth.sh $(BUILD)/synth_la $(LA_LIST) kme_la_top
 
 # The lookahead intra estimate alone, whose ports have no delays set, so only
 # its paths between registers are timed

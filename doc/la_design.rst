@@ -79,6 +79,51 @@ kme_job_ctrl    No change. Its parameters place the tag and the lowres width and
                 height in the lookahead job word
 ==============  ==================================================================  ======================
 
+Reducing current path
+---------------------
+
+With ``REDUCE`` = 1 the current path of ``kme_fetch`` is built from
+``kme_fetch_lowcur`` and ``kme_fetch_reduce``. For each lowres CTU at (x0, y0)
+the walk reads, for each lowres row y, the full-resolution rows 2y and
+min(2y + 1, H - 1), so the last pair of an odd H reads row H - 1 twice. Each
+row is read from 2 x0 up to the 32-byte word that holds column
+min(2 x0 + 127, W - 1), as one burst at 8 bits and as up to two 128-byte
+bursts at 10 bits. Bursts start on 128-byte boundaries, because the base, the
+pitch and the region's byte offset are multiples of 128, so no burst crosses
+a 4 KB page. The read data path fills the columns past W - 1 in the last beat
+with sample W - 1, as it does for stripes.
+
+One partial-sum entry covers one burst of a row pair. The walk takes a free
+entry before it issues the pair's two reads, and the entry is freed when its
+last lowres word has been handed on, so every beat of the pair has its place
+when it arrives. The two reads carry the entry and their row half in the
+descriptor. The reduction runs as listed below.
+
+=====  ==================================================================
+Stage  Work
+=====  ==================================================================
+0      The beat is taken and its horizontal pair sums formed (16 at 8 bits,
+       8 at 10 bits). At 10 bits an even beat is kept in the hold memory
+       until the odd beat of the same read joins it, except the last beat
+       of a read, whose upper half lies past the picture
+1      The 16 pair sums of one lowres word meet the entry's flag for that
+       word. The first row to arrive writes its sums to the partial-sum
+       memory and sets the flag, the second reads the stored sums and
+       clears it
+2      Each lowres sample is (first + second + 2) >> 2, and the word joins
+       a four-word queue to the current buffer with ``cb_wr_en`` = 01
+=====  ==================================================================
+
+The sum is exact, so the result does not depend on which row of a pair
+arrives first or on how beats of different bursts interleave. Every beat in
+stages 1 and 2 holds a place in the queue, and a beat is taken only when a
+place is free, so an R beat waits at most four cycles of ``cb_wr_ready``. The
+walk counts the entries of each slot and pulses ``cb_fill_done`` once the
+last word of the last entry has been taken by the current buffer. The
+partial-sum memory holds 16 entries of four words of 16 sums of 11 bits, in
+one 64-word by 256-bit RAM, and the hold memory 32 halves of 88 bits in
+flops.
+
 Job control's ports are connected as listed below.
 
 =====================  ====================================================================
@@ -87,7 +132,7 @@ Port                   Connection
 ``fetch_idle``         Fetch engine idle and no write awaiting its response
 ``fetch_err_*``        The first non-OKAY read or write response, the read first when both
                        come in one cycle
-``search_idle``        Search unit, intra estimate and results unit idle
+``search_idle``        Search unit, predictor unit, intra estimate and results unit idle
 ``search_done``        The summary's OKAY response accepted
 ``trl_ready``          Tied high, because the block has no stream
 ``trl_sent``           ``trl_valid``, so each job's end is recorded in the next cycle
@@ -95,6 +140,16 @@ Port                   Connection
 
 An abort before the summary's response therefore ends the job as aborted, and
 an abort in the cycle of that response is held by job control's own rule.
+
+``kme_la_top`` connects the units by the ports of the Unit Ports section. The
+fetch engine takes a slot as full while any consumer holds it, so its
+``cb_slot_full`` is the OR of the three groups of the current buffer's
+``slot_full``. FIELD = 0 and COLOC = 0 remove the field paths of the fetch
+engine and the predictor unit, so the fetch engine's field parameters and
+write channel inputs are tied low and its write channel outputs are left
+open. The co-located rows and field beats still run between the two units as
+in the integer engine, and both ends hold them low. The search unit's own
+``done`` is not used, because the summary is written only after every entry.
 
 New Units
 =========
@@ -427,6 +482,8 @@ Port               Dir  Width            Use
 =================  ===  ===============  ==============================================
 ``release_valid``  in   N                Consumer k has finished with ``release_slot``
 ``release_slot``   in   2N               Slot of each release
+``slot_full``      out  4N               Slot s full and not yet released by consumer k,
+                                         bit 4k + s
 ``rd_valid``       in   N                Tile read request of each consumer
 ``rd_ready``       out  N                Request granted
 ``rd_slot``        in   2N               Slot of each request
@@ -438,14 +495,48 @@ Port               Dir  Width            Use
 ``rs_tile``        out  TILE_BITS        The tile
 =================  ===  ===============  ==============================================
 
+A fill sets slot s for every consumer, and a release clears it for the
+releasing consumer alone. The slot is free, and the fetch engine may fill it
+again, once the OR of the N groups of ``slot_full`` is low for it. Each
+consumer waits for its own group, so it never takes a slot that it has
+released for the next CTU held in that slot. Each consumer releases CTU k of
+the job from slot k mod 4, in walk order, and only a slot that it holds.
+
+The read port grants one request a cycle. Requests are ranked in round-robin
+order from a pointer that moves past each granted consumer, and a request is
+ready only when no request ranked ahead of it is held. A consumer's
+``rd_valid`` must not depend on its ``rd_ready``. The write side holds the
+port while its FIFO is more than half full, as in the integer engine, so the
+bound is counted in port cycles, the cycles in which the FIFO is at most half
+full. Consumers read only slots that they hold, which have no queued write,
+so every port cycle with a request grants one. A held request is therefore
+granted within N - 1 grants of the other consumers, at its N-th port cycle
+at the latest, which is the third for the lookahead engine. ``kme_cur_buf_sva``
+asserts both counts for every consumer (``a_grant_bound``) and the walk order
+of the releases (``a_release_order``).
+
 Search, predictor and fetch changes
 -----------------------------------
 
 ``kme_search`` gains the input ``prm_no_ref``, high for a job with no
-reference, which the other engines tie low. ``kme_pred`` gains the parameter
-``COLOC``. With ``COLOC`` = 0 its co-located and field ports stay in place
-but are not read, its field outputs are low, and the logic behind them is
-removed by generate. ``kme_fetch`` gains the parameter ``REDUCE`` and the
+reference, which the other engines tie low. With it high the search unit
+still takes every CTU of the walk into one of its two entries and offers it
+to the results unit, with ``res_ctu_nrec`` zero. The CTU never enters the
+predictor unit or the dispatcher. CTUs leave in walk order. A CTU's slot is
+released (``cb_release_valid``) two cycles after the later of its allocation
+handshake and the first cycle in which its slot reads full, or in the cycle
+after the release of the CTU ahead of it if that comes later. A CTU that ends
+a row also gives its ``row_release``, and no guard release is ever given, so
+the windows stay idle. ``done`` rises with the release of the last CTU, and
+``idle`` is high once both entries are empty. Under ``job_stop`` a CTU whose
+half or slot is missing leaves without a release.
+
+``kme_pred`` gains the parameter ``COLOC``. With ``COLOC`` = 0 its co-located
+and field ports stay in place but are not read, the co-located predictor is
+never available and reads as zero, its field outputs are low, and the
+co-located store and the field writer are removed by generate.
+
+``kme_fetch`` gains the parameter ``REDUCE`` and the
 inputs listed below, which the other engines tie to the values given.
 
 ===================  ===============  ============================================  =================
@@ -476,7 +567,7 @@ Port                Dir  Width            Use
 ``ia_valid``        in   1                A results half is allocated to the next CTU
 ``ia_ready``        out  1                The intra estimate takes it
 ``ia_half``         in   1                The half
-``cb_slot_full``    in   4                ``slot_full`` of the current buffer
+``cb_slot_full``    in   4                Consumer 1's group of ``slot_full``
 ``cb_rd_*``         \-   \-               Consumer 1 of the current buffer read port
 ``cb_rs_*``         \-   \-               Its returning tiles, ``cb_rs_valid`` its own bit
 ``cb_release_*``    out  \-               Consumer 1's release, after the CTU's last read
@@ -572,6 +663,8 @@ Memory                Size                                  Macros
 ====================  ====================================  ===============================
 Reference windows     2 x 256 columns x 128 rows            2 x 32 fakeram7_64x256
 Current CTU slots     4 x 64 x 64 samples                   16 fakeram7_64x256
+Partial sums          16 entries x 4 words x 176 bits       1 fakeram7_64x256
+Reduction hold        32 halves x 88 bits                   flops
 Intra line buffer     2,048 samples x 10 bits               3 fakeram7_256x32
 Results store         2 halves x 64 entries                 2 fakeram7_128x64 and a flop
                                                             array of 2,304 bits
@@ -589,5 +682,54 @@ cycles per CTU are expected. The current region (65,536 bytes at 10 bits with
 the stripes) takes about 3,300 cycles at the integer engine's read rate, and
 the intra estimate about 600 cycles in parallel with the search. The intra
 estimate's unit bench measures 574.6 cycles (make test, row
-``unit_la_intra_rate``). The other figures are estimates, and none has been
-measured.
+``unit_la_intra_rate``). The fetch engine's unit bench measured the figures
+below at 3840x512 with read latency uniform from 100 to 300 cycles, 32 reads
+in flight and the search stand-in releasing slots and bands at once. The other
+figures are estimates, and none has been measured.
+
+============================================  =======================  ================================
+Case                                          Cycles per lowres CTU    Make target (test)
+============================================  =======================  ================================
+Current region alone, 8 bits                  989                      make test (la_fetch_rate_8)
+Current region alone, 10 bits                 1,984                    make test (la_fetch_rate_10)
+Current region and two references, 10 bits    3,394                    make test (la_fetch_rate_two_ref_10)
+============================================  =======================  ================================
+
+The current region alone reaches 16.5 bytes per cycle with 26.9 reads in
+flight on average, because an entry holds its two reads until the later of
+them has landed. With the stripes the reads in flight average 30.5.
+
+Synthesis
+=========
+
+``make synth-la`` synthesizes ``kme_la_top`` at the slow corner of ASAP7 with
+the SRAM macros, against the 3.0 ns clock and the port delays of
+``syn/kme.sdc``. The netlist has 603,164 cells, 107,328 registers and an area
+of 211,477 um2, of which the 88 macros (81 fakeram7_64x256, 5 fakeram7_256x32
+and 2 fakeram7_128x64) take 125,318 um2. It meets the clock by 1 ps by the
+layout estimate. The ten worst paths of the estimate are listed below.
+
+=====  =====  ======  ==========================  ================================
+Slack  Cells  Fanout  Start                       End
+=====  =====  ======  ==========================  ================================
+1      41     216     u_job_ctrl.active_reg[354]  u_fetch.u_band1.req_addr_reg[39]
+1      41     216     u_job_ctrl.active_reg[354]  u_fetch.u_band0.req_addr_reg[39]
+43     40     216     u_job_ctrl.active_reg[354]  u_fetch.u_band1.req_addr_reg[38]
+44     40     216     u_job_ctrl.active_reg[354]  u_fetch.u_band0.req_addr_reg[38]
+610    4      134     u_write.out_rd_reg          m_axi_wstrb[8]
+624    4      134     u_write.out_rd_reg          m_axi_wstrb[16]
+624    4      134     u_write.out_rd_reg          m_axi_wstrb[24]
+648    4      134     u_write.out_rd_reg          m_axi_wdata[82]
+1187   14     27      s_axil_araddr[2]            u_regs.r_data_reg[10]
+1200   13     27      s_axil_araddr[2]            u_regs.r_data_reg[29]
+=====  =====  ======  ==========================  ================================
+
+Slack is in picoseconds. No path of the estimate misses the clock, so none
+was pipelined. The two tightest paths run from the job word's TEN_BIT, which
+drives 216 loads, through the band reader's reference address into its
+request register. Before buffering, the netlist misses the clock by 130 ps
+(total 302 ps over four ends) on the reducing current path, from the walk's
+state register through a fanout of about 50 and a 40-bit ripple add into
+``pair_addr_reg`` of ``kme_fetch_lowcur``. Registering the row pair's offset
+ahead of that add, and replicating the job word's TEN_BIT, are the first steps
+if the layout misses there.

@@ -180,4 +180,13 @@
 `define KME_LA_INTRA_DC_W       14
 `define KME_LA_INTRA_RSUM_W     13
 
+// -----------------------------------------------------------------------------
+// Reducing current path of the fetch engine
+// -----------------------------------------------------------------------------
+// One partial-sum entry holds one burst of a row pair, 16 sums of two
+// samples in each of its four words.
+`define KME_RED_ENTRIES         16
+`define KME_RED_ENTRY_W         4
+`define KME_RED_SUM_W           11
+
 `endif
