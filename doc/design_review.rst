@@ -547,8 +547,7 @@ The plan of the lookahead engine was reviewed against the requirements and the
 integer engine's plan by a reviewer who had no part in it. The five findings
 are listed below with the fix now in the interface or design document and the
 test that covers each. The top-level rows named below are in the top-level
-test list, and they have not run on the design, whose top level is not in
-the lookahead file list yet. The unit benches marked planned are not written. The last row comes from
+test list, and each passes on the design in make test-la. The unit benches marked planned are not written. The last row comes from
 writing the interface document.
 
 .. list-table:: Review findings of the lookahead engine

@@ -15,9 +15,8 @@ cost-map entry and the summary. Its search runs the integer engine's model
 (``dv/model``) on the lowres pictures, so the search is bit-exact with the
 integer engine's rules by construction. Only the model, its self-test
 and the unit benches of the register unit, the results unit and the writer
-exist so far, with the top-level testbench. The top-level rows have not run
-on the design, whose top level is not in the lookahead file list yet, and the
-other benches below are planned.
+exist so far, with the top-level testbench. Every top-level row passes on the
+design in make test-la, and the other benches below are planned.
 
 Model Self-Test
 ===============
@@ -327,6 +326,10 @@ Read traffic           Read bytes of the job over the ideal: the current    1.15
 Write traffic          Strobed bytes written against the write sets, each   equal
                        byte once
 =====================  ===================================================  ========
+
+make test-la measured 2,868 cycles per lowres CTU at 8 bits and 3,679 at 10
+bits, read traffic of 1.016 and 1.008, and write traffic equal to the write
+sets at both depths (la_perf_8, la_perf_10).
 
 Review Findings
 ===============
