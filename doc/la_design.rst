@@ -691,8 +691,8 @@ figures are estimates, and none has been measured.
 Case                                          Cycles per lowres CTU    Make target (test)
 ============================================  =======================  ================================
 Current region alone, 8 bits                  989                      make test (la_fetch_rate_8)
-Current region alone, 10 bits                 1,984                    make test (la_fetch_rate_10)
-Current region and two references, 10 bits    3,394                    make test (la_fetch_rate_two_ref_10)
+Current region alone, 10 bits                 1,981                    make test (la_fetch_rate_10)
+Current region and two references, 10 bits    3,396                    make test (la_fetch_rate_two_ref_10)
 ============================================  =======================  ================================
 
 The current region alone reaches 16.5 bytes per cycle with 26.9 reads in
@@ -704,32 +704,33 @@ Synthesis
 
 ``make synth-la`` synthesizes ``kme_la_top`` at the slow corner of ASAP7 with
 the SRAM macros, against the 3.0 ns clock and the port delays of
-``syn/kme.sdc``. The netlist has 603,164 cells, 107,328 registers and an area
-of 211,477 um2, of which the 88 macros (81 fakeram7_64x256, 5 fakeram7_256x32
-and 2 fakeram7_128x64) take 125,318 um2. It meets the clock by 1 ps by the
-layout estimate. The ten worst paths of the estimate are listed below.
+``syn/kme.sdc``. The netlist has 604,272 cells, 107,409 registers and an area
+of 211,625 um2, of which the 88 macros (81 fakeram7_64x256, 5 fakeram7_256x32
+and 2 fakeram7_128x64) take 125,318 um2. It meets the clock by 2 ps by the
+layout estimate, and by 0 ps before buffering. The ten worst paths of the
+estimate are listed below.
 
-=====  =====  ======  ==========================  ================================
-Slack  Cells  Fanout  Start                       End
-=====  =====  ======  ==========================  ================================
-1      41     216     u_job_ctrl.active_reg[354]  u_fetch.u_band1.req_addr_reg[39]
-1      41     216     u_job_ctrl.active_reg[354]  u_fetch.u_band0.req_addr_reg[39]
-43     40     216     u_job_ctrl.active_reg[354]  u_fetch.u_band1.req_addr_reg[38]
-44     40     216     u_job_ctrl.active_reg[354]  u_fetch.u_band0.req_addr_reg[38]
-610    4      134     u_write.out_rd_reg          m_axi_wstrb[8]
-624    4      134     u_write.out_rd_reg          m_axi_wstrb[16]
-624    4      134     u_write.out_rd_reg          m_axi_wstrb[24]
-648    4      134     u_write.out_rd_reg          m_axi_wdata[82]
-1187   14     27      s_axil_araddr[2]            u_regs.r_data_reg[10]
-1200   13     27      s_axil_araddr[2]            u_regs.r_data_reg[29]
-=====  =====  ======  ==========================  ================================
+=====  =====  ======  =================================  ===================================
+Slack  Cells  Fanout  Start                              End
+=====  =====  ======  =================================  ===================================
+2      17     277     u_search.g_ctx[0].u_ctx.sel_x_reg  u_search.g_ctx[0].u_reuse.out_tile_reg[4]
+4      17     277     u_search.g_ctx[0].u_ctx.sel_x_reg  u_search.g_ctx[0].u_reuse.out_tile_reg[15]
+5      17     277     u_search.g_ctx[0].u_ctx.sel_x_reg  u_search.g_ctx[0].u_reuse.out_tile_reg[18]
+5      41     206     u_job_ctrl.active_reg[354]         u_fetch.u_band0.req_addr_reg[39]
+603    4      132     u_write.out_rd_reg                 m_axi_wstrb[8]
+614    4      132     u_write.out_rd_reg                 m_axi_wstrb[16]
+614    4      132     u_write.out_rd_reg                 m_axi_wstrb[24]
+639    4      132     u_write.out_rd_reg                 m_axi_wdata[80]
+1335   15     50      s_axil_araddr[2]                   u_regs.r_data_reg[0]
+1370   14     50      s_axil_araddr[2]                   u_regs.r_data_reg[13]
+=====  =====  ======  =================================  ===================================
 
-Slack is in picoseconds. No path of the estimate misses the clock, so none
-was pipelined. The two tightest paths run from the job word's TEN_BIT, which
-drives 216 loads, through the band reader's reference address into its
-request register. Before buffering, the netlist misses the clock by 130 ps
-(total 302 ps over four ends) on the reducing current path, from the walk's
-state register through a fanout of about 50 and a 40-bit ripple add into
-``pair_addr_reg`` of ``kme_fetch_lowcur``. Registering the row pair's offset
-ahead of that add, and replicating the job word's TEN_BIT, are the first steps
-if the layout misses there.
+Slack is in picoseconds. The first synthesis missed the clock by 130 ps
+before buffering (total 302 ps over four ends) on the reducing current path,
+where the walk's state decode selected between two 40-bit adds into the row
+pair address of ``kme_fetch_lowcur``. Both sums are now registered a cycle
+ahead of their use, and a CTU's first request waits one cycle in its slot
+state for the CTU address, so no path misses the clock. The tightest paths are
+the reuse registers' tile select of the search unit, which the integer engine
+shares, and the job word's TEN_BIT, which drives about 200 loads, through the
+band reader's reference address.

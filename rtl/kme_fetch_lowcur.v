@@ -118,6 +118,9 @@ module kme_fetch_lowcur (
 
   reg  [ ADDR_W-1:0] pair_addr_reg;
   reg  [ ADDR_W-1:0] pair_addr_next;
+  reg  [ ADDR_W-1:0] pair_step_reg;
+  reg  [ ADDR_W-1:0] ctu_addr_reg;
+  reg                slot_settled_reg;
   reg  [       12:0] frow_reg;
   reg  [       12:0] frow_next;
   reg                clamp_reg;
@@ -140,8 +143,8 @@ module kme_fetch_lowcur (
   reg  [        3:0] busy_next;
   reg  [        3:0] wait_full_reg;
   reg  [        3:0] wait_full_next;
-  reg  [        7:0] cnt_reg        [0:3];
-  reg  [        7:0] cnt_next       [0:3];
+  reg  [        7:0] cnt_reg          [0:3];
+  reg  [        7:0] cnt_next         [0:3];
   reg  [        1:0] fill_ptr_reg;
   reg  [        1:0] fill_ptr_next;
   reg                fill_reg;
@@ -270,11 +273,12 @@ module kme_fetch_lowcur (
         state_next = ST_SLOT;
       end
 
+      // The CTU's first address is summed in the first cycle of this state
       ST_SLOT: begin
-        if (!halt && slot_ok) begin
+        if (!halt && slot_ok && slot_settled_reg) begin
           busy_next[slot_reg] = 1'b1;
           cnt_next[slot_reg]  = slot_entries;
-          pair_addr_next      = anchor_reg + ctu_byte;
+          pair_addr_next      = ctu_addr_reg;
           frow_next           = {row_reg, 7'd0};
           lrow_next           = 6'd0;
           burst_next          = 1'b0;
@@ -315,7 +319,7 @@ module kme_fetch_lowcur (
               burst_next     = 1'b0;
               lrow_next      = lrow_reg + 6'd1;
               frow_next      = frow_reg + 13'd2;
-              pair_addr_next = pair_addr_reg + pitch_pair;
+              pair_addr_next = pair_step_reg;
               state_next     = ST_PAIR;
             end
           end
@@ -398,10 +402,22 @@ module kme_fetch_lowcur (
     end
   end
 
-  // Addresses, qualified by the state and req_valid
+  // Addresses, qualified by the state and req_valid. The next row pair's
+  // address and the CTU's first address are summed a cycle ahead of their use,
+  // to keep the 40-bit adds off the state decode.
   always @(posedge clk) begin
     pair_addr_reg <= pair_addr_next;
     req_addr_reg  <= req_addr_next;
+    pair_step_reg <= pair_addr_reg + pitch_pair;
+    ctu_addr_reg  <= anchor_reg + ctu_byte;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || job_clear) begin
+      slot_settled_reg <= 1'b0;
+    end else begin
+      slot_settled_reg <= (state_reg == ST_SLOT);
+    end
   end
 
   // ---------------------------------------------------------------------------
