@@ -6,9 +6,8 @@ Kiang-ME Lookahead Engine: Design
 
 This document describes the units inside ``kme_la_top`` and the contracts
 between them. What is seen at the block's ports is specified in the Kiang-ME
-Lookahead Engine: Interface document. Only the register unit, the intra
-estimate, the results unit and the writer are built yet, and this document is
-release 0.2 of its design. Widths and fields are named in
+Lookahead Engine: Interface document. Every unit and the top level are
+built, and this document is release 0.2 of the design. Widths and fields are named in
 ``rtl/include/kme_la_defs.vh``, which includes the integer engine's
 ``kme_defs.vh``.
 

@@ -15,9 +15,11 @@ takes those records and refines each vector to quarter-sample precision with
 HEVC's luma interpolation, and measures the bi-prediction of the two refined
 vectors. It is described in its own section below.
 
-The second companion block, the lookahead engine (`kme_la_top`), is specified
-and modelled, and its register unit is built. Its other units and its top level
-are not built yet (see its section below).
+The second companion block, the lookahead engine (`kme_la_top`), halves each
+picture, searches it against earlier lowres pictures with the integer engine's
+search and writes a cost map and a summary per picture for rate control. Its
+units, top level and top-level testbench are built and pass their tests, and
+its coverage, proofs and layout follow (see its section below).
 
 ## Block diagram
 
@@ -142,15 +144,67 @@ header is sw/kme_frac_regs.h.
 
 ## Lookahead engine
 
-The lookahead engine halves each picture, writes the lowres picture back to
-memory, searches every lowres 8x8 block against zero, one or two earlier
-lowres pictures with the integer engine's search, estimates each block's
-intra cost, and writes a cost map and a summary per picture. Its interface is
-specified in doc/la_interface.rst, its units in doc/la_design.rst and its
-tests in doc/la_test_plan.rst, with the register header sw/kme_la_regs.h.
-Its C reference model (dv/la_model) runs its self-test in `make test`. Of its
-RTL only the register unit `kme_la_regs` (rtl/kme_la.f) is built, with its
-unit testbench. `VERSION` reads 0x00000001, release 0.1.
+The lookahead engine reads each full-resolution picture, reduces every 2x2
+group on arrival into a lowres CTU slot, writes the lowres picture back, and
+searches every lowres 8x8 block against zero, one or two earlier lowres
+pictures with the integer engine's search (no co-located predictor). An intra
+unit estimates each block's DC, horizontal, vertical and planar cost, a
+results unit completes one 16-byte cost-map entry per block with the best
+choice, and a writer owns the AXI4 write channels for the lowres rows, the
+map rows and a 32-byte summary per picture. It reuses the integer engine's
+job control, fetch engine (with a reducing current path and no field path),
+windows, current buffer (three consumers), search and predictor unit (no
+co-located path). `VERSION` reads 0x00000001, release 0.1.
+
+```
+  AXI4-Lite                                    AXI4 read
+      |                                            ^
++-----v-------+  jobs  +--------------+  CTUs  +---v----------+ lowres +--------------+
+| kme_la_regs |------->| kme_job_ctrl |------->| kme_fetch    |------->| kme_cur_buf  |
+| RESULT, irq |<-------| queue, walk, |        | 2:1 reduce,  |  CTUs  | 4 slots,     |
++-----^-------+ events | abort, drain |        | bands        |        | 3 consumers  |
+      |                +--------------+        +---+----------+        +--+----+----+-+
+      | summary                           stripes  |                tiles |    |    |
+      |                                   +--------v-----+    tiles  +----v--+ |    |
+      |                                   | kme_window x2|---------->| search| |    |
+      |                                   +--------------+           | pred  | |    |
+      |                                                              +---+---+ |    |
+      |   +----------------+ intra costs +----------------+ results      |     |    |
+      |   | kme_la_intra   |------------>| kme_la_results |<-------------+     |    |
+      |   | 4 modes, SADs  |             | entries, best, |                    |    |
+      |   +-------^--------+             | sums, map rows |                    |    |
+      |           |                      +---+--------+---+                    |    |
+      +-----------|--------------------------+        | map beats              |    |
+                  |                          +--------v--------+      tiles    |    |
+                  |                          | kme_la_write    |<--------------+    |
+                  |                          | rows, map,      |---> AXI4 write     |
+                  |                          | summary         |                    |
+                  |                          +-----------------+                    |
+                  +-----------------------------------------------------------------+
+                                               tiles
+```
+
+- Full-resolution W 128 to 4096 in steps of 8 and H 128 to 2304, 8 and 10
+  bits, lowres WL = 8 x ceil(W/16) by HL = ceil(H/2) with edge replication,
+  current rows read in aligned bursts of at most 128 bytes and reduced in any
+  arrival order.
+- Search of every lowres block against each reference, RX 8 to 64, RY 8 to 32,
+  cap, early exit, spatial predictors and the vector-cost table, bit-exact
+  with the integer engine's model on the lowres pictures.
+- Intra estimate with HEVC's 8x8 formulas, availability and substitution at
+  every CTU and picture edge, one block row of all four modes a cycle.
+- Cost map with the best choice (reference 0, reference 1, intra on ties),
+  40-bit sums and the intra-best count in the summary and in `RESULT`.
+- Writes in INCR bursts inside 4 KB pages, W only after its AW, a write limit,
+  the summary after every earlier response, errors and abort with a full
+  drain, and a two-deep job queue with shadowed registers.
+
+The specification is in doc/la_interface.rst, the unit design in
+doc/la_design.rst and the test plan in doc/la_test_plan.rst, with the register
+header sw/kme_la_regs.h. Its C reference model (dv/la_model) runs its
+self-test in `make test`, and the top-level testbench (dv/la_tb) compares
+every written byte with it. `make test-la` runs the block's unit and
+top-level rows alone.
 
 ## Building and testing
 
@@ -162,7 +216,7 @@ make check
 
 It runs `make lint` (Verilator -Wall and slang on each shipped file list),
 `make test` (the three reference models' self-tests, the unit testbenches, the
-top-level tests of both engines and the system tests in the simulator), `make
+top-level tests of the three engines and the system tests in the simulator), `make
 test-verilator` (the integer engine's top-level testbench built by Verilator,
 with one scenario), `make coverage` (line and branch coverage of the integer
 engine's shipped RTL and the functional cover points, with its top-level list
@@ -174,7 +228,8 @@ elaboration check of synthesis on each shipped list, which refuses latches, loop
 undriven or multiply driven nets), `make formal` (the SymbiYosys proofs of
 dv/formal with their planted faults) and `make mutants` (the simulated rows of
 the mutant table of dv/mutants). `make test-frac` runs the refinement engine's
-unit, top-level and system rows alone.
+unit, top-level and system rows alone, and `make test-la` the lookahead
+engine's unit and top-level rows.
 
 These targets run outside continuous integration, because each takes too long
 for every landing:
@@ -186,6 +241,8 @@ for every landing:
 | `make mutants-proofs` | The mutant rows proved equivalent by eqy, by a proof from reset or by a proof from a start shared by both copies |
 | `make synth` | Synthesis of the whole design at the slow corner, with the ten worst paths |
 | `make synth-frac` | The same for kme_frac_top |
+| `make synth-la` | The same for kme_la_top |
+| `make synth-la-intra` | Synthesis of the lookahead intra estimate alone, with register-to-register paths timed |
 | `make study` | The search quality study of the integer engine on the quality sequences (dv/model/study) |
 | `make pnr` | Synthesis, then placement and routing of the whole kme_top in the OpenROAD flow, and a summary of its reports |
 | `make pnr-frac` | The same for the whole kme_frac_top, with the same settings and constraints |
@@ -280,7 +337,25 @@ with the same skip rule, over two frame pairs of each 352x288 sequence with
 | Equivalence with the RTL: 11 units, the flat synthesized netlist, the routed netlist | proved | all proved in one run, 5 minutes 35 seconds, routed against flat 47 s | make equiv-frac (ROUTED=) |
 | Gate-level runs from unknown values on the synthesized and the routed netlist: one reference at 16x16, two references at 32x32 | pass | 2 of 2 pass on each, 54,111 and 72,335 cycles | make netsim-frac (NETLIST=) |
 | Tests | | 41 unit, 43 top-level and 15 system tests pass, model self-test 137 checks | make test |
-| Lookahead model self-test and register unit rows | | 118 checks pass, 3 unit rows pass | make test (model-test, unit_la_regs*) |
+
+The lookahead engine's figures are listed below. Its throughput rows take a
+3840x512 picture (lowres 1920x256) with two references, RX 64, RY 32 and CAP
+16, the integer engine's read latency of 100 to 300 cycles and ready rates,
+and average over lowres CTU rows 1 and 2.
+
+| Figure | Target | Measured | Make target (test) |
+|---|---|---|---|
+| Cycles per lowres CTU, two references, 8 bits, 10 bits | 10,880 | 2,845, 3,663 | make test (la_perf_8, la_perf_10) |
+| AXI read traffic against one read per current sample and per lowres reference sample per lowres CTU row | 1.15 | 1.016 at 8 bits, 1.008 at 10 bits | make test (la_perf_8, la_perf_10) |
+| Bytes written against the lowres picture, map and summary | equal | 614,432 of 614,432 at 8 bits, 1,105,952 of 1,105,952 at 10 bits | make test (la_perf_8, la_perf_10) |
+| Fetch engine alone, cycles per lowres CTU: current region at 8 and 10 bits, with two references' stripes at 10 bits | | 989, 1,981, 3,396 | make test (la_fetch_rate_*) |
+| Intra estimate alone, cycles per interior lowres CTU | | 574.6 | make test (unit_la_intra_rate) |
+| Writer alone with every channel ready, cycles per lowres CTU at 8 and 10 bits | | 269, 485 | make test (la_write_rate_8, la_write_rate_10) |
+| Current buffer read grant with three consumers | stated bound | within two grants of the others, asserted in every run | make test (current buffer checker) |
+| Setup slack of the synthesized netlist, layout estimate and before buffering | | +2 ps, 0 ps | make synth-la |
+| Cells, registers, area of the synthesized netlist | | 604,272 cells, 107,409 registers, 211,625 um2 with 88 macros | make synth-la |
+| Mutant rows 127 to 156, drawn across the intra estimate, results unit and writer | at most 2 waived, no survivor | 27 killed, 1 proved equivalent (155), 2 waived (145, 153), no survivor | make mutants, make mutants-proofs |
+| Tests | | 76 unit rows (register unit 3, reducing fetch path 23, intra estimate 19, results 5, writer 26) and 30 top-level rows pass, model self-test 118 checks | make test |
 
 ## Known issues
 
@@ -407,9 +482,28 @@ The known issues are listed below, each with its reason.
 - The system bench gives each engine its own memory object, holding a copy
   of the same pictures, rather than one memory with two ports, because the
   memory model keeps each port's reads in flight and reset in the object.
-- kme_search.v is 682 lines after its split into modules, of which 133 are
-  ports and about 30 are logic, the rest being the instances and their nets.
-  kme_fetch.v (675 lines) is past the house guide of about 600 lines and is
-  split with the lookahead engine's change to it.
-- The lookahead engine's units other than its registers, its top level,
-  testbench, coverage, proofs, mutant rows and layout are not built yet.
+- Several files pass 600 lines in all while holding far fewer lines of logic:
+  kme_search.v (684 lines, about 20 of logic beside its ports, nets and
+  instances), the three top levels (kme_la_top.v 932 lines, almost all port
+  connections), kme_la_intra.v (655 lines, about 270 of logic) and
+  kme_la_results.v (688 lines, about 300 of logic). kme_fetch.v is 596 lines
+  after its split.
+- The lookahead engine has no coverage run, proofs, layout, equivalence check
+  or netlist run yet: its lists are left out of make coverage, and its
+  top-level testbench has no Verilator build and no row that starts from a
+  random state. Its mutant rows run in make mutants.
+- No lookahead test puts an abort in the very cycle of the summary's
+  response, because the bench cannot place it from outside. Job control
+  applies the outcome table's rule (done wins, the abort is held) in the cycle
+  in which it sees both events, after the writer's done register and the
+  register unit's write and abort registers, and which port cycles meet there
+  is not tested.
+- The lookahead intra estimate keeps the current tile row (10,240 bits) in
+  flops, 13,483 registers in all, and reads the next tile row's four tiles a
+  second time for its below-left samples. The results unit's map reads yield
+  to every search write, a wait that is not bounded by a proof. An entry
+  of the reducing current path holds both reads of a row pair until the later
+  lands, so the current region alone keeps about 27 of 32 reads in flight.
+- Two branch points of the search unit (kme_search_ctu.v, jobs with no
+  reference) are reached only by the search unit list, which make coverage
+  leaves out and make coverage-full runs.
