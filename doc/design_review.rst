@@ -571,14 +571,15 @@ writing the interface document.
        after every named consumer, and arbitrates its read port with a bound.
      - la_review_results_halves (a job with no reference, one with one and
        one with two, nine lowres CTUs each, under write backpressure, byte by
-       byte). Planned: unit_la_results.
+       byte), and the results unit's rows unit_la_results_*.
    * - W beats sent ahead of their AW are left behind when a drain stops the
        AW, and the next job's bursts take them.
      - Medium
      - A burst's first W beat is sent only after its AW handshake.
      - la_review_drain_abort, la_review_drain_read_error and
        la_review_drain_write_error (write limit 1 with W backpressure, then a
-       new job byte by byte). Planned: unit_la_write.
+       new job byte by byte), and the writer's rows la_write_stop_aw_wait
+       and la_write_slverr_aw_wait.
    * - A summary at an address that is not a multiple of 32 loses bytes to the
        strobes or crosses a 4 KB page, and a 10-bit current row of 256 bytes
        read as one burst crosses a page.
@@ -602,7 +603,7 @@ writing the interface document.
      - The model self-test of make model-test (twelve intra cases, each
        exception shown to change a SAD), and la_review_intra_edges (every
        block of 264x200 pictures against the model and a direct
-       computation). Planned: unit_la_intra.
+       computation), and the intra estimate's rows unit_la_intra_edges_*.
    * - A write error on the summary would arrive after job control had ended
        the job as done, which its error path does not take.
      - Medium
