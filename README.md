@@ -262,8 +262,8 @@ The figures below were measured in this tree. Each names the make target that
 produced it. The integer engine's layout (make pnr) was last completed on
 release 1.0, and its two attempts on the present RTL were stopped in global
 routing (see known issues). Its synthesis, equivalence and netlist figures
-were measured on the present search RTL before kme_search.v was split into
-modules, a change of structure only. The throughput conditions are those of
+were measured on the present RTL, after the lookahead engine's changes to the
+shared units, which leave the integer engine's synthesized netlist unchanged. The throughput conditions are those of
 the requirements: 3840x256, two references, RX 64, RY 32, CAP 16, spatial and
 co-located predictors on, read latency uniform from 100 to 300 cycles and the
 stream always ready, averaged over CTU rows 1 and 2. The targets hold at 8 and
@@ -287,8 +287,8 @@ at 10 bits.
 | SAD array use, four contexts, 16x16 and 8x8 | | 63 %, 68 % | make test (search_util, search_b8_util) |
 | Longest wait of a grant, in cycles with its ports ready: neighborhood read, window point, reuse point, stream point, current tile, report | | 7, 7, 3, 64, 3, 3 cycles, asserted in every run | make test (search issue checker) |
 | Search completion bound, from dispatch to report, in cycles with every read port ready | | 66 + 78 x CAP for 8x8 and 16x16, 351 + 534 x CAP for 32x32 and 64x64, proved | make formal (search_bound) |
-| Line coverage of the shipped RTL, two exclusions | 90 % | 100.0 % (397 of 397 points) | make coverage |
-| Branch coverage of the shipped RTL, two exclusions | 90 % | 100.0 % (884 of 884 points) | make coverage |
+| Line coverage of the shipped RTL, two exclusions | 90 % | 100.0 % (405 of 405 points) | make coverage |
+| Branch coverage of the shipped RTL, two exclusions | 90 % | 99.8 % (904 of 906 points, the two others reached by the search unit list in make coverage-full) | make coverage |
 | Functional cover points of the top-level list | every bin hit or waived | 102 bins, 99 hit, 3 waived with reasons | make coverage |
 | Formal proofs: ring hazard rule, no search context lost or duplicated, search completion bound | proved | all three proved by k-induction at full size, each planted fault found | make formal |
 | Mutant table of the integer engine, rows 1 to 96 | at most 2 waived, no survivor | 74 killed, 8 proved equivalent, 2 waived (49, 78), 12 retired, no survivor | make mutants, make mutants-proofs |
@@ -298,10 +298,10 @@ at 10 bits.
 | Layout (release 1.0) | | 580 x 580 um die, 86 macros, 771,436 cells (without fill, decap and tap), 88,748 registers, 0.481 utilization outside the macros | make pnr |
 | Setup slack of the synthesized netlist, layout estimate and before buffering | | +72 ps, 0 ps | make synth |
 | Cells, registers, area of the synthesized netlist | | 538,616 cells, 88,907 registers, 199,435 um2 | make synth |
-| Equivalence with the RTL: 11 units and the flat synthesized netlist | proved | all proved, 19 minutes 26 seconds; no routed netlist of this RTL exists | make equiv |
+| Equivalence with the RTL: 11 units and the flat synthesized netlist | proved | all proved, about 8 minutes; no routed netlist of this RTL exists | make equiv |
 | Gate-level runs from unknown values on the synthesized netlist: one 352x288 job, an abort and a new job | pass | 2 of 2 pass, 41,587 and 15,086 cycles | make netsim |
-| Tests of the integer engine | | 191 unit and 139 top-level tests pass, three top-level tests are listed known issues, model self-test 67 checks | make test |
-| Wall time of the continuous integration run, 8 cores, clean clone, empty HOME | 30 minutes | 21 min 30 s | .ci/run |
+| Tests of the integer engine | | 201 unit and 139 top-level tests pass, three top-level tests are listed known issues, model self-test 67 checks | make test |
+| Wall time of the continuous integration run, clean clone, empty HOME | 30 minutes | 37 min 55 s on 8 cores while equivalence and synthesis runs shared the machine; 88 min 12 s on 2 cores of the tree before the lookahead units, with other work on the other cores | .ci/run |
 
 The refinement engine's figures are listed below. Its throughput rows use the
 integer engine's conditions above, with the integer model's records fed at
@@ -454,13 +454,16 @@ The known issues are listed below, each with its reason.
   job phase are waived in the Verilator run only, because frac_reset_phases and
   frac_reset_drain_long end in a fault of Verilator 5.052's coroutine runtime;
   both rows pass in the simulator, whose logs show those bins hit.
-- With two jobs on two cores, while other work ran on the machine's other six
-  cores, .ci/run passed from a clean clone in 88 min 12 s on the tree before
-  the lookahead engine's units were added, against 21 min 30 s on eight idle
-  cores of the same tree. That is inside the 120-minute limit of a two-core machine but
-  far from the half-hour aim, mostly because the Verilator builds of the
-  top-level benches for make coverage and make coverage-frac and the runs of
-  every top-level row take four times as long on two cores.
+- The continuous integration run misses its half-hour aim. On the final tree
+  it passed in 37 min 55 s on eight cores, while equivalence and synthesis
+  runs shared the machine, against 21 min 30 s on eight idle cores before the
+  lookahead engine's rows and proofs were added. With two jobs on two cores,
+  while other work ran on the other six, the tree before the lookahead units
+  passed in 88 min 12 s, inside the 120-minute limit of a two-core machine.
+  The final tree was not timed on two cores. Most of the time goes to the
+  Verilator builds of the top-level benches for make coverage and make
+  coverage-frac and to the top-level rows, which take about four times as
+  long on two cores.
 - The three "outside the window" bins of the spatial predictors are waived,
   because a spatial predictor is a neighbor's final vector of the same job,
   which its own search kept inside the same window.
