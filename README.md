@@ -334,7 +334,7 @@ with the same skip rule, over two frame pairs of each 352x288 sequence with
 | Layout, the whole block | | 580 x 580 um die, 81 macros, 733,533 cells, 62,114 registers, 0.447 utilization outside the macros, 86.5 minutes of stage time, 9.5 GB | make pnr-frac |
 | Setup slack of the synthesized netlist, layout estimate and before buffering | | +112 ps, 0 ps | make synth-frac |
 | Cells, registers, area of the synthesized netlist | | 547,789 cells, 62,279 registers, 196,074 um2 | make synth-frac |
-| Equivalence with the RTL: 11 units, the flat synthesized netlist, the routed netlist | proved | all proved in one run, 5 minutes 35 seconds, routed against flat 47 s | make equiv-frac (ROUTED=) |
+| Equivalence with the RTL: 11 units, the flat synthesized netlist, the routed netlist | proved | all proved in one run, 5 minutes 35 seconds, routed against flat 47 s; again on the present RTL after the shared-unit changes, the routed step in 24 minutes | make equiv-frac (ROUTED=) |
 | Gate-level runs from unknown values on the synthesized and the routed netlist: one reference at 16x16, two references at 32x32 | pass | 2 of 2 pass on each, 54,111 and 72,335 cycles | make netsim-frac (NETLIST=) |
 | Tests | | 41 unit, 43 top-level and 15 system tests pass, model self-test 137 checks | make test |
 
@@ -451,8 +451,9 @@ The known issues are listed below, each with its reason.
   routed netlist against the final text. The layout also predates the
   lookahead engine's changes to the shared units. Synthesis of the present
   RTL gives the netlist that was laid out, the same text apart from the names
-  of registers in four moved hierarchies, and make equiv-frac proves that
-  netlist equal to the present RTL.
+  of registers in four moved hierarchies. make equiv-frac proves that netlist
+  equal to the present RTL, and the routed netlist equal to it (24 minutes for
+  the routed step, because the register names differ).
 - The quarter round never waited on the previous block in any run, so its cover
   bin is waived and that wait rests on reasoning. Seven bins of resets in each
   job phase are waived in the Verilator run only, because frac_reset_phases and
