@@ -13,59 +13,59 @@ interface kme_la_tb_mem (
   // ---------------------------------------------------------------------------
   // Channels
   // ---------------------------------------------------------------------------
-  logic [  `KME_AXI_ID_W-1:0] arid;
-  logic [`KME_AXI_ADDR_W-1:0] araddr;
-  logic [                7:0] arlen;
-  logic [                2:0] arsize;
-  logic [                1:0] arburst;
-  logic                       arlock;
-  logic [                3:0] arcache;
-  logic [                2:0] arprot;
-  logic [                3:0] arqos;
-  logic                       arvalid;
-  logic                       arready;
-  logic [  `KME_AXI_ID_W-1:0] rid;
-  logic [`KME_AXI_DATA_W-1:0] rdata;
-  logic [                1:0] rresp;
-  logic                       rlast;
-  logic                       rvalid;
-  logic                       rready;
+  logic             [  `KME_AXI_ID_W-1:0] arid;
+  logic             [`KME_AXI_ADDR_W-1:0] araddr;
+  logic             [                7:0] arlen;
+  logic             [                2:0] arsize;
+  logic             [                1:0] arburst;
+  logic                                   arlock;
+  logic             [                3:0] arcache;
+  logic             [                2:0] arprot;
+  logic             [                3:0] arqos;
+  logic                                   arvalid;
+  logic                                   arready;
+  logic             [  `KME_AXI_ID_W-1:0] rid;
+  logic             [`KME_AXI_DATA_W-1:0] rdata;
+  logic             [                1:0] rresp;
+  logic                                   rlast;
+  logic                                   rvalid;
+  logic                                   rready;
 
-  logic [  `KME_AXI_ID_W-1:0] awid;
-  logic [`KME_AXI_ADDR_W-1:0] awaddr;
-  logic [                7:0] awlen;
-  logic [                2:0] awsize;
-  logic [                1:0] awburst;
-  logic                       awlock;
-  logic [                3:0] awcache;
-  logic [                2:0] awprot;
-  logic [                3:0] awqos;
-  logic                       awvalid;
-  logic                       awready;
-  logic [`KME_AXI_DATA_W-1:0] wdata;
-  logic [`KME_AXI_STRB_W-1:0] wstrb;
-  logic                       wlast;
-  logic                       wvalid;
-  logic                       wready;
-  logic [  `KME_AXI_ID_W-1:0] bid;
-  logic [                1:0] bresp;
-  logic                       bvalid;
-  logic                       bready;
+  logic             [  `KME_AXI_ID_W-1:0] awid;
+  logic             [`KME_AXI_ADDR_W-1:0] awaddr;
+  logic             [                7:0] awlen;
+  logic             [                2:0] awsize;
+  logic             [                1:0] awburst;
+  logic                                   awlock;
+  logic             [                3:0] awcache;
+  logic             [                2:0] awprot;
+  logic             [                3:0] awqos;
+  logic                                   awvalid;
+  logic                                   awready;
+  logic             [`KME_AXI_DATA_W-1:0] wdata;
+  logic             [`KME_AXI_STRB_W-1:0] wstrb;
+  logic                                   wlast;
+  logic                                   wvalid;
+  logic                                   wready;
+  logic             [  `KME_AXI_ID_W-1:0] bid;
+  logic             [                1:0] bresp;
+  logic                                   bvalid;
+  logic                                   bready;
 
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  kme_la_memory     store;
-  kme_la_scoreboard sb;
+  kme_la_memory                           store;
+  kme_la_scoreboard                       sb;
 
-  bit               busy       [32];
-  longint unsigned  start      [32];
-  int               length     [32];
-  int               next_beat  [32];
-  longint           due        [32];
-  int               error_beat [32];
-  longint           accepted_at[32];
-  kme_la_job        read_owner [32];
+  bit                                     busy       [32];
+  longint unsigned                        start      [32];
+  int                                     length     [32];
+  int                                     next_beat  [32];
+  longint                                 due        [32];
+  int                                     error_beat [32];
+  longint                                 accepted_at[32];
+  kme_la_job                              read_owner [32];
 
   typedef struct {
     longint unsigned address;
@@ -77,23 +77,23 @@ interface kme_la_tb_mem (
     longint          cycle;
   } kme_la_burst;
 
-  kme_la_burst      aw_open[$];
-  kme_la_burst      b_queue[$];
-  longint           b_due  [$];
+  kme_la_burst         aw_open                [$];
+  kme_la_burst         b_queue                [$];
+  longint              b_due                  [$];
 
-  longint           cycle      = 0;
-  int               shown_id   = 0;
-  int               r_wait     = 0;
-  int               b_wait     = 0;
-  bit               ar_stalled = 0;
-  bit [52:0]        ar_held    = 0;
-  bit               aw_stalled = 0;
-  bit [52:0]        aw_held    = 0;
-  bit               w_stalled  = 0;
-  bit [288:0]       w_held     = 0;
-  bit               aw_waits   = 0;
-  longint           aw_hold_until = 0;
-  int               outstanding_writes = 0;
+  longint              cycle = 0;
+  int                  shown_id = 0;
+  int                  r_wait = 0;
+  int                  b_wait = 0;
+  bit                  ar_stalled = 0;
+  bit          [ 52:0] ar_held = 0;
+  bit                  aw_stalled = 0;
+  bit          [ 52:0] aw_held = 0;
+  bit                  w_stalled = 0;
+  bit          [288:0] w_held = 0;
+  bit                  aw_waits = 0;
+  longint              aw_hold_until = 0;
+  int                  outstanding_writes = 0;
 
   initial begin
     for (int i = 0; i < 32; i++) busy[i] = 0;
@@ -145,26 +145,49 @@ interface kme_la_tb_mem (
     if (arsize != `KME_AXI_SIZE_32B || arburst != `KME_AXI_BURST_INCR)
       fail($sformatf("AR addr %h: arsize %0d arburst %0d", araddr, arsize, arburst));
     if (arcache != `KME_AXI_CACHE || arprot != `KME_AXI_PROT || arlock != 0 || arqos != 0)
-      fail($sformatf("AR addr %h: arcache %b arprot %b arlock %b arqos %b", araddr, arcache,
-                     arprot, arlock, arqos));
+      fail($sformatf(
+           "AR addr %h: arcache %b arprot %b arlock %b arqos %b",
+           araddr,
+           arcache,
+           arprot,
+           arlock,
+           arqos
+           ));
     if (araddr[4:0] != 0) fail($sformatf("AR addr %h not 32-byte aligned", araddr));
     if ((address & 64'hFFF) + 32 * (longint'(arlen) + 1) > 4096)
       fail($sformatf("AR addr %h len %0d crosses a 4 KB boundary", araddr, arlen));
     if (busy[arid]) fail($sformatf("AR id %0d reused while in flight (addr %h)", arid, araddr));
     if (store.in_flight + 1 > limit_of(0))
-      fail($sformatf("AR addr %h: %0d reads in flight, the read limit is %0d", araddr,
-                     store.in_flight + 1, limit_of(0)));
+      fail($sformatf(
+           "AR addr %h: %0d reads in flight, the read limit is %0d",
+           araddr,
+           store.in_flight + 1,
+           limit_of(
+               0
+           )
+           ));
     source = store.read_source(address, owner);
     if (source < 0)
-      fail($sformatf("AR addr %h len %0d: outside the pictures of every accepted job", araddr,
-                     arlen));
+      fail($sformatf("AR addr %h len %0d: outside the pictures of every accepted job", araddr, arlen
+           ));
     for (int b = 1; b <= arlen; b++)
-      if (store.read_source(address + 32 * b, other) != source || other != owner)
-        fail($sformatf("AR addr %h len %0d: beat %0d at %h leaves the %s", araddr, arlen, b,
-                       address + 32 * b, source_name(source)));
+    if (store.read_source(address + 32 * b, other) != source || other != owner)
+      fail($sformatf(
+           "AR addr %h len %0d: beat %0d at %h leaves the %s",
+           araddr,
+           arlen,
+           b,
+           address + 32 * b,
+           source_name(
+               source
+           )
+           ));
     if (source == 2 && (address % 128 != 0 || arlen > 3))
-      fail($sformatf("AR addr %h len %0d: a current row burst is not 128-byte aligned and at most 128 bytes",
-                     araddr, arlen));
+      fail($sformatf(
+           "AR addr %h len %0d: a current row burst is not 128-byte aligned and at most 128 bytes",
+           araddr,
+           arlen
+           ));
     mark_started(owner);
 
     busy[arid]        = 1;
@@ -186,7 +209,7 @@ interface kme_la_tb_mem (
         (!store.rd_err_when_aw_waits || aw_waits)) begin
       store.rd_err_count++;
       if (store.rd_err_count >= store.rd_err_burst) begin
-        error_beat[arid]  = store.rd_err_beat < length[arid] ? store.rd_err_beat : length[arid] - 1;
+        error_beat[arid] = store.rd_err_beat < length[arid] ? store.rd_err_beat : length[arid] - 1;
         // The failing beat returns at once, and the waiting AW stays waiting
         // until well after it
         if (store.rd_err_when_aw_waits) begin
@@ -195,8 +218,15 @@ interface kme_la_tb_mem (
         end
         store.rd_err_sent = 1;
         store.rd_err_addr = address;
-        note($sformatf("SLVERR on the %s read at %h, beat %0d of %0d", source_name(source),
-                       address, error_beat[arid], length[arid]));
+        note($sformatf(
+             "SLVERR on the %s read at %h, beat %0d of %0d",
+             source_name(
+                 source
+             ),
+             address,
+             error_beat[arid],
+             length[arid]
+             ));
       end
     end
   endfunction
@@ -212,7 +242,7 @@ interface kme_la_tb_mem (
       rvalid <= 0;
       return;
     end
-    id       = ready_ids[$urandom_range(ready_ids.size() - 1)];
+    id       = ready_ids[$urandom_range(ready_ids.size()-1)];
     shown_id = id;
     rvalid <= 1;
     rid    <= 5'(id);
@@ -236,8 +266,14 @@ interface kme_la_tb_mem (
     if (awsize != `KME_AXI_SIZE_32B || awburst != `KME_AXI_BURST_INCR || awid != 0)
       fail($sformatf("AW addr %h: awid %0d awsize %0d awburst %0d", awaddr, awid, awsize, awburst));
     if (awcache != `KME_AXI_CACHE || awprot != `KME_AXI_PROT || awlock != 0 || awqos != 0)
-      fail($sformatf("AW addr %h: awcache %b awprot %b awlock %b awqos %b", awaddr, awcache,
-                     awprot, awlock, awqos));
+      fail($sformatf(
+           "AW addr %h: awcache %b awprot %b awlock %b awqos %b",
+           awaddr,
+           awcache,
+           awprot,
+           awlock,
+           awqos
+           ));
     if (awaddr[4:0] != 0) fail($sformatf("AW addr %h not 32-byte aligned", awaddr));
     if ((address & 64'hFFF) + 32 * (longint'(awlen) + 1) > 4096)
       fail($sformatf("AW addr %h len %0d crosses a 4 KB boundary", awaddr, awlen));
@@ -249,28 +285,53 @@ interface kme_la_tb_mem (
     burst.resp     = 2'b00;
     burst.cycle    = cycle;
     if (burst.kind < 0)
-      fail($sformatf("AW addr %h len %0d: outside the write sets of every accepted job", awaddr,
-                     awlen));
+      fail($sformatf(
+           "AW addr %h len %0d: outside the write sets of every accepted job", awaddr, awlen));
     store.burst_shape(burst.owner, burst.kind, address, shape_start, shape_beats);
     if (shape_start != address || shape_beats != burst.beats)
-      fail($sformatf("%s: %s burst at %h of %0d beats, the burst rules give %h of %0d beats",
-                     burst.owner.name, source_name(burst.kind), address, burst.beats, shape_start,
-                     shape_beats));
+      fail($sformatf(
+           "%s: %s burst at %h of %0d beats, the burst rules give %h of %0d beats",
+           burst.owner.name,
+           source_name(
+               burst.kind
+           ),
+           address,
+           burst.beats,
+           shape_start,
+           shape_beats
+           ));
     for (int b = 1; b < burst.beats; b++)
-      if (store.write_kind(address + 32 * b, other) != burst.kind || other != burst.owner)
-        fail($sformatf("AW addr %h len %0d: beat %0d leaves the %s set", awaddr, awlen, b,
-                       source_name(burst.kind)));
+    if (store.write_kind(address + 32 * b, other) != burst.kind || other != burst.owner)
+      fail($sformatf(
+           "AW addr %h len %0d: beat %0d leaves the %s set",
+           awaddr,
+           awlen,
+           b,
+           source_name(
+               burst.kind
+           )
+           ));
     mark_started(burst.owner);
 
     outstanding_writes++;
     if (outstanding_writes > limit_of(1))
-      fail($sformatf("AW addr %h: %0d writes await a response, the write limit is %0d", awaddr,
-                     outstanding_writes, limit_of(1)));
+      fail($sformatf(
+           "AW addr %h: %0d writes await a response, the write limit is %0d",
+           awaddr,
+           outstanding_writes,
+           limit_of(
+               1
+           )
+           ));
 
     if (burst.kind == KIND_SUMMARY) begin
       if (store.in_flight != 0 || aw_open.size() != 0 || b_queue.size() != 0)
-        fail($sformatf("%s: summary address sent with %0d reads in flight and %0d writes open",
-                       burst.owner.name, store.in_flight, aw_open.size() + b_queue.size()));
+        fail($sformatf(
+             "%s: summary address sent with %0d reads in flight and %0d writes open",
+             burst.owner.name,
+             store.in_flight,
+             aw_open.size() + b_queue.size()
+             ));
       burst.owner.summary_sent = 1;
       store.summary_aw_cycle   = cycle;
     end
@@ -278,9 +339,9 @@ interface kme_la_tb_mem (
     if (store.wr_err_kind == burst.kind && !store.wr_err_sent) begin
       store.wr_err_count++;
       if (store.wr_err_count >= store.wr_err_burst) begin
-        burst.resp        = 2'b10;
-        store.wr_err_sent = 1;
-        store.wr_err_addr = address;
+        burst.resp               = 2'b10;
+        store.wr_err_sent        = 1;
+        store.wr_err_addr        = address;
         burst.owner.failed_write = address;
         burst.owner.failed_beats = burst.beats;
         note($sformatf("SLVERR on the %s write at %h", source_name(burst.kind), address));
@@ -302,22 +363,36 @@ interface kme_la_tb_mem (
     address = aw_open[0].address + 32 * aw_open[0].received;
     strobes = store.set_strobes(job, aw_open[0].kind, address);
     if (wstrb != strobes)
-      fail($sformatf("%s: %s beat at %h with WSTRB %h, the set gives %h", job.name,
-                     source_name(aw_open[0].kind), address, wstrb, strobes));
+      fail($sformatf(
+           "%s: %s beat at %h with WSTRB %h, the set gives %h",
+           job.name,
+           source_name(
+               aw_open[0].kind
+           ),
+           address,
+           wstrb,
+           strobes
+           ));
     if (wlast != (aw_open[0].received == aw_open[0].beats - 1))
-      fail($sformatf("%s: beat %0d of %0d at %h has WLAST %b", job.name, aw_open[0].received,
-                     aw_open[0].beats, address, wlast));
+      fail($sformatf(
+           "%s: beat %0d of %0d at %h has WLAST %b",
+           job.name,
+           aw_open[0].received,
+           aw_open[0].beats,
+           address,
+           wlast
+           ));
     for (int k = 0; k < 32; k++)
-      if (strobes[k]) begin
-        bit [31:0] seen = job.written.exists(address >> 5) ? job.written[address>>5] : 0;
-        if ($isunknown(wdata[8*k+:8]))
-          fail($sformatf("%s: unknown data under strobe %0d at %h", job.name, k, address));
-        if (seen[k]) fail($sformatf("%s: byte at %h written twice", job.name, address + k));
-        seen[k] = 1;
-        job.written[address>>5] = seen;
-        job.written_bytes++;
-        store.write_byte(address + k, wdata[8*k+:8]);
-      end
+    if (strobes[k]) begin
+      bit [31:0] seen = job.written.exists(address >> 5) ? job.written[address>>5] : 0;
+      if ($isunknown(wdata[8*k+:8]))
+        fail($sformatf("%s: unknown data under strobe %0d at %h", job.name, k, address));
+      if (seen[k]) fail($sformatf("%s: byte at %h written twice", job.name, address + k));
+      seen[k] = 1;
+      job.written[address>>5] = seen;
+      job.written_bytes++;
+      store.write_byte(address + k, wdata[8*k+:8]);
+    end
     store.write_beats++;
     job.write_beats++;
     aw_open[0].received++;
@@ -334,8 +409,9 @@ interface kme_la_tb_mem (
   endfunction
 
   function automatic void show_response();
-    if (b_queue.size() == 0 || b_due[0] > cycle || $urandom_range(99) >= store.bvalid_pct ||
-        (store.hold_summary && b_queue[0].kind == KIND_SUMMARY)) begin
+    if (b_queue.size() == 0 || b_due[0] > cycle || $urandom_range(
+            99
+        ) >= store.bvalid_pct || (store.hold_summary && b_queue[0].kind == KIND_SUMMARY)) begin
       bvalid <= 0;
       return;
     end
@@ -350,11 +426,18 @@ interface kme_la_tb_mem (
     outstanding_writes--;
     if (burst.kind == KIND_SUMMARY && burst.resp == 2'b00 && burst.owner.end_at_summary) begin
       if (store.in_flight != 0 || aw_open.size() != 0 || b_queue.size() != 0)
-        fail($sformatf("%s: done with %0d reads in flight and %0d writes open", burst.owner.name,
-                       store.in_flight, aw_open.size() + b_queue.size()));
+        fail($sformatf(
+             "%s: done with %0d reads in flight and %0d writes open",
+             burst.owner.name,
+             store.in_flight,
+             aw_open.size() + b_queue.size()
+             ));
       if (sb.head() != burst.owner)
-        fail($sformatf("%s: summary response while %s is the oldest accepted job",
-                       burst.owner.name, sb.head().name));
+        fail($sformatf(
+             "%s: summary response while %s is the oldest accepted job",
+             burst.owner.name,
+             sb.head().name
+             ));
       sb.end_head(ST_DONE, cycle);
     end
   endfunction
@@ -373,11 +456,11 @@ interface kme_la_tb_mem (
       b_queue.delete();
       b_due.delete();
       outstanding_writes = 0;
-      r_wait     = 0;
-      b_wait     = 0;
-      ar_stalled = 0;
-      aw_stalled = 0;
-      w_stalled  = 0;
+      r_wait             = 0;
+      b_wait             = 0;
+      ar_stalled         = 0;
+      aw_stalled         = 0;
+      w_stalled          = 0;
       arready <= 1;
       rvalid  <= 0;
       awready <= 1;
@@ -385,8 +468,14 @@ interface kme_la_tb_mem (
       bvalid  <= 0;
     end else begin
       if ($isunknown({arvalid, rready, awvalid, wvalid, bready}))
-        fail($sformatf("AXI manager valid or ready unknown: arvalid %b rready %b awvalid %b wvalid %b bready %b",
-                       arvalid, rready, awvalid, wvalid, bready));
+        fail($sformatf(
+             "AXI manager valid or ready unknown: arvalid %b rready %b awvalid %b wvalid %b bready %b",
+             arvalid,
+             rready,
+             awvalid,
+             wvalid,
+             bready
+             ));
 
       aw_waits = awvalid && !awready;
 
@@ -409,8 +498,8 @@ interface kme_la_tb_mem (
           r_wait = 0;
           show_beat();
         end else if (++r_wait > store.accept_bound)
-          fail($sformatf("R beat of id %0d not accepted in %0d cycles", shown_id,
-                         store.accept_bound));
+          fail($sformatf("R beat of id %0d not accepted in %0d cycles", shown_id, store.accept_bound
+               ));
       end else show_beat();
 
       // Write address, then data, so a beat may pair with an address of the

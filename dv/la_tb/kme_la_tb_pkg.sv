@@ -82,7 +82,7 @@ package kme_la_tb_pkg;
     endfunction
 
     function int at(int x, int y);
-      return sample[clamp(y, 0, height - 1)*width+clamp(x, 0, width - 1)];
+      return sample[clamp(y, 0, height-1)*width+clamp(x, 0, width-1)];
     endfunction
   endclass
 
@@ -95,11 +95,8 @@ package kme_la_tb_pkg;
       fail($sformatf("cannot load %s frame %0d at %0dx%0d", path, frame, file_width, file_height));
     for (int y = 0; y < height; y++)
     for (int x = 0; x < width; x++)
-      picture.sample[y*width+x] = kme_model_sample(
-          KME_PIC_CUR,
-          clamp(x + shift_x, 0, file_width - 1),
-          clamp(y + shift_y, 0, file_height - 1)
-      );
+    picture.sample[y*width+x] = kme_model_sample(KME_PIC_CUR, clamp(x + shift_x, 0, file_width - 1),
+                                                 clamp(y + shift_y, 0, file_height - 1));
     return picture;
   endfunction
 
@@ -112,8 +109,7 @@ package kme_la_tb_pkg;
   // Noise of the given range, or smooth noise that a search can follow when
   // a shift is given
   function automatic kme_la_picture noise_picture(int width, int height, int seed, int max_value,
-                                                  int shift_x = 0, int shift_y = 0,
-                                                  bit smooth = 0);
+                                                  int shift_x = 0, int shift_y = 0, bit smooth = 0);
     kme_la_picture picture = new(width, height, $sformatf("noise seed %0d", seed));
     for (int y = 0; y < height; y++)
     for (int x = 0; x < width; x++) begin
@@ -121,9 +117,13 @@ package kme_la_tb_pkg;
       int sy = y + shift_y;
       int value;
       if (smooth)
-        value = int'(mix(sx / 6, sy / 5, seed) % (max_value + 1)) / 2 +
-                int'(mix(sx / 3, sy / 3, seed + 1) % (max_value + 1)) / 4 +
-                int'(mix(sx, sy, seed + 2) % (max_value / 4 + 1));
+        value = int'(mix(
+            sx / 6, sy / 5, seed
+        ) % (max_value + 1)) / 2 + int'(mix(
+            sx / 3, sy / 3, seed + 1
+        ) % (max_value + 1)) / 4 + int'(mix(
+            sx, sy, seed + 2
+        ) % (max_value / 4 + 1));
       else value = int'(mix(sx, sy, seed) % (max_value + 1));
       picture.sample[y*width+x] = clamp(value, 0, max_value);
     end
@@ -134,60 +134,60 @@ package kme_la_tb_pkg;
   // Job
   // ---------------------------------------------------------------------------
   class kme_la_job;
-    string           name;
-    int              tag;
-    int              width;
-    int              height;
-    bit              ten_bit;
-    int              refs;
-    bit              spatial = 1;
-    int              rx = 64;
-    int              ry = 32;
-    int              cap = 16;
-    int              early = 0;
-    int              read_limit = 32;
-    int              write_limit = 32;
-    int              cost[64];
+    string                   name;
+    int                      tag;
+    int                      width;
+    int                      height;
+    bit                      ten_bit;
+    int                      refs;
+    bit                      spatial                            = 1;
+    int                      rx                                 = 64;
+    int                      ry                                 = 32;
+    int                      cap                                = 16;
+    int                      early                              = 0;
+    int                      read_limit                         = 32;
+    int                      write_limit                        = 32;
+    int                      cost                      [64];
 
-    longint unsigned cur_base;
-    longint unsigned ref_base[2];
-    longint unsigned out_base;
-    longint unsigned map_base;
-    longint unsigned sum_addr;
-    int              pic_pitch;
-    int              ref_pitch;
-    int              out_pitch;
-    int              map_pitch;
+    longint unsigned         cur_base;
+    longint unsigned         ref_base                  [ 2];
+    longint unsigned         out_base;
+    longint unsigned         map_base;
+    longint unsigned         sum_addr;
+    int                      pic_pitch;
+    int                      ref_pitch;
+    int                      out_pitch;
+    int                      map_pitch;
 
-    kme_la_picture   cur;
-    kme_la_job       ref_job[2];
-    int              ref_low[2][];
-    bit              high_bits = 0;
+    kme_la_picture           cur;
+    kme_la_job               ref_job                   [ 2];
+    int                      ref_low                   [ 2] [];
+    bit                      high_bits                          = 0;
 
     // Expectation from the model
-    int              low[];
-    bit      [127:0] entries[];
-    bit      [255:0] summary;
+    int                      low                       [];
+    bit              [127:0] entries                   [];
+    bit              [255:0] summary;
 
     // Contents of the write sets before the job, and the bytes written
-    bit      [255:0] earlier[longint unsigned];
-    bit      [ 31:0] written[longint unsigned];
-    longint          written_bytes;
-    longint unsigned failed_write = 0;
-    int              failed_beats = 0;
+    bit              [255:0] earlier[longint unsigned];
+    bit              [ 31:0] written[longint unsigned];
+    longint                  written_bytes;
+    longint unsigned         failed_write                       = 0;
+    int                      failed_beats                       = 0;
 
     // End and figures
-    bit              end_at_summary = 1;
-    int              declared = -1;
-    int              status = -1;
-    bit              summary_sent = 0;
-    bit              started = 0;
-    longint          submit_cycle;
-    longint          start_cycle = -1;
-    longint          end_cycle;
-    longint unsigned read_bytes;
-    longint unsigned write_beats;
-    longint          row_end[];
+    bit                      end_at_summary                     = 1;
+    int                      declared                           = -1;
+    int                      status                             = -1;
+    bit                      summary_sent                       = 0;
+    bit                      started                            = 0;
+    longint                  submit_cycle;
+    longint                  start_cycle                        = -1;
+    longint                  end_cycle;
+    longint unsigned         read_bytes;
+    longint unsigned         write_beats;
+    longint                  row_end                   [];
 
     function new(string name_in);
       name = name_in;
@@ -224,8 +224,7 @@ package kme_la_tb_pkg;
 
     function int mode_value();
       return ten_bit << header("KME_LA_MODE_TEN_BIT_SHIFT") |
-             spatial << header("KME_LA_MODE_SPATIAL_SHIFT") |
-             refs << header("KME_LA_MODE_REFS_SHIFT");
+          spatial << header("KME_LA_MODE_SPATIAL_SHIFT") | refs << header("KME_LA_MODE_REFS_SHIFT");
     endfunction
 
     function int max_sample();
@@ -255,8 +254,20 @@ package kme_la_tb_pkg;
     function string describe();
       return $sformatf(
           "%s tag %04h %0dx%0d %0d bits refs %0d rx %0d ry %0d cap %0d early %0d spatial %0d limits %0d/%0d",
-          name, tag, width, height, ten_bit ? 10 : 8, refs, rx, ry, cap, early, spatial,
-          read_limit, write_limit);
+          name,
+          tag,
+          width,
+          height,
+          ten_bit ? 10 : 8,
+          refs,
+          rx,
+          ry,
+          cap,
+          early,
+          spatial,
+          read_limit,
+          write_limit
+      );
     endfunction
   endclass
 
@@ -264,48 +275,48 @@ package kme_la_tb_pkg;
   // Memory contents, settings and statistics
   // ---------------------------------------------------------------------------
   class kme_la_memory;
-    bit      [255:0] words     [longint unsigned];
-    kme_la_job       jobs      [$];
+    bit              [255:0] words[longint unsigned];
+    kme_la_job               jobs                    [$];
 
-    int              lat_min = 20;
-    int              lat_max = 300;
-    int              arready_pct = 80;
-    int              rvalid_pct = 85;
-    int              awready_pct = 70;
-    int              wready_pct = 70;
-    int              bvalid_pct = 80;
-    int              wlat_min = 1;
-    int              wlat_max = 80;
-    int              accept_bound = 2000;
+    int                      lat_min                      = 20;
+    int                      lat_max                      = 300;
+    int                      arready_pct                  = 80;
+    int                      rvalid_pct                   = 85;
+    int                      awready_pct                  = 70;
+    int                      wready_pct                   = 70;
+    int                      bvalid_pct                   = 80;
+    int                      wlat_min                     = 1;
+    int                      wlat_max                     = 80;
+    int                      accept_bound                 = 2000;
 
     // Read error: the nth burst of a source from the arm, at one beat
-    int              rd_err_source = -1;
-    int              rd_err_burst = 0;
-    int              rd_err_beat = 0;
-    bit              rd_err_when_aw_waits = 0;
-    int              rd_err_count = 0;
-    bit              rd_err_sent = 0;
-    longint unsigned rd_err_addr = 0;
+    int                      rd_err_source                = -1;
+    int                      rd_err_burst                 = 0;
+    int                      rd_err_beat                  = 0;
+    bit                      rd_err_when_aw_waits         = 0;
+    int                      rd_err_count                 = 0;
+    bit                      rd_err_sent                  = 0;
+    longint unsigned         rd_err_addr                  = 0;
 
     // Write error: the nth burst of a kind from the arm
-    int              wr_err_kind = -1;
-    int              wr_err_burst = 0;
-    int              wr_err_count = 0;
-    bit              wr_err_sent = 0;
-    longint unsigned wr_err_addr = 0;
+    int                      wr_err_kind                  = -1;
+    int                      wr_err_burst                 = 0;
+    int                      wr_err_count                 = 0;
+    bit                      wr_err_sent                  = 0;
+    longint unsigned         wr_err_addr                  = 0;
 
     // The summary response can be held for an abort
-    bit              hold_summary = 0;
-    longint          summary_aw_cycle = -1;
+    bit                      hold_summary                 = 0;
+    longint                  summary_aw_cycle             = -1;
 
-    longint unsigned read_bytes = 0;
-    longint unsigned read_bursts = 0;
-    longint unsigned write_bursts = 0;
-    longint unsigned write_beats = 0;
-    int              in_flight = 0;
-    int              max_in_flight = 0;
-    int              writes_open = 0;
-    int              max_writes_open = 0;
+    longint unsigned         read_bytes                   = 0;
+    longint unsigned         read_bursts                  = 0;
+    longint unsigned         write_bursts                 = 0;
+    longint unsigned         write_beats                  = 0;
+    int                      in_flight                    = 0;
+    int                      max_in_flight                = 0;
+    int                      writes_open                  = 0;
+    int                      max_writes_open              = 0;
 
     function new();
       void'($value$plusargs("lat_min=%d", lat_min));
@@ -334,7 +345,7 @@ package kme_la_tb_pkg;
       words[address>>5] = word;
     endfunction
 
-    function int sample(longint unsigned base, int pitch, int x, int y, bit ten_bit);
+    function int sample (longint unsigned base, int pitch, int x, int y, bit ten_bit);
       longint unsigned address = base + longint'(y) * pitch + x * (ten_bit ? 2 : 1);
       if (!ten_bit) return read_byte(address);
       return {read_byte(address + 1), read_byte(address)};
@@ -342,8 +353,8 @@ package kme_la_tb_pkg;
 
     // Rows of a picture with noise past the last sample of each row, and in
     // the unused container bits when asked
-    function void fill_picture(longint unsigned base, int pitch, int width, int height,
-                               bit ten_bit, bit high_bits, ref int samples[]);
+    function void fill_picture(longint unsigned base, int pitch, int width, int height, bit ten_bit,
+                               bit high_bits, ref int samples[]);
       int sample_bytes = ten_bit ? 2 : 1;
       for (int y = 0; y < height; y++)
       for (int c = 0; c < ceil_div(width * sample_bytes, LA_BEAT); c++) begin
@@ -374,12 +385,17 @@ package kme_la_tb_pkg;
         kme_la_job job = jobs[i];
         int ref_row = LA_BEAT * ceil_div(job.low_width() * job.bytes(), LA_BEAT);
         owner = job;
-        if (in_rows(address, job.cur_base, job.pic_pitch, job.height,
-                    LA_BEAT * ceil_div(job.width * job.bytes(), LA_BEAT)))
+        if (in_rows(
+                address,
+                job.cur_base,
+                job.pic_pitch,
+                job.height,
+                LA_BEAT * ceil_div(
+                    job.width * job.bytes(), LA_BEAT)
+            ))
           return 2;
         for (int r = 0; r < job.refs; r++)
-          if (in_rows(address, job.ref_base[r], job.ref_pitch, job.low_height(), ref_row))
-            return r;
+        if (in_rows(address, job.ref_base[r], job.ref_pitch, job.low_height(), ref_row)) return r;
       end
       owner = null;
       return -1;
@@ -389,11 +405,23 @@ package kme_la_tb_pkg;
       foreach (jobs[i]) begin
         kme_la_job job = jobs[i];
         owner = job;
-        if (in_rows(address, job.out_base, job.out_pitch, job.low_height(),
-                    LA_BEAT * ceil_div(job.low_width() * job.bytes(), LA_BEAT)))
+        if (in_rows(
+                address,
+                job.out_base,
+                job.out_pitch,
+                job.low_height(),
+                LA_BEAT * ceil_div(
+                    job.low_width() * job.bytes(), LA_BEAT)
+            ))
           return KIND_LOWRES;
-        if (in_rows(address, job.map_base, job.map_pitch, job.rows(),
-                    LA_BEAT * ceil_div(16 * job.columns(), LA_BEAT)))
+        if (in_rows(
+                address,
+                job.map_base,
+                job.map_pitch,
+                job.rows(),
+                LA_BEAT * ceil_div(
+                    16 * job.columns(), LA_BEAT)
+            ))
           return KIND_MAP;
         if (address >> 5 == job.sum_addr >> 5) return KIND_SUMMARY;
       end
@@ -431,17 +459,17 @@ package kme_la_tb_pkg;
         KIND_LOWRES: begin
           offset = (address - job.out_base) % job.out_pitch;
           column = int'(offset / job.bytes()) / LA_CTU * LA_CTU;
-          start  = address - offset + column * job.bytes();
-          beats  = ceil_div(
+          start = address - offset + column * job.bytes();
+          beats = ceil_div(
               (job.low_width() - column < LA_CTU ? job.low_width() - column : LA_CTU) * job.bytes(),
-              LA_BEAT);
+              LA_BEAT
+          );
         end
         KIND_MAP: begin
           offset = (address - job.map_base) % job.map_pitch;
           column = int'(offset / 16) / 8 * 8;
-          start  = address - offset + 16 * column;
-          beats  = ceil_div(16 * (job.columns() - column < 8 ? job.columns() - column : 8),
-                            LA_BEAT);
+          start = address - offset + 16 * column;
+          beats = ceil_div(16 * (job.columns() - column < 8 ? job.columns() - column : 8), LA_BEAT);
         end
         default: begin
           start = job.sum_addr;
@@ -459,15 +487,17 @@ package kme_la_tb_pkg;
       for (int y = 0; y < job.low_height(); y++)
       for (int c = 0; c < ceil_div(job.low_width() * job.bytes(), LA_BEAT); c++) begin
         longint unsigned address = job.out_base + longint'(y) * job.out_pitch + LA_BEAT * c;
-        words[address>>5] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
-                             $urandom, $urandom};
+        words[address>>5] = {
+          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+        };
         job.earlier[address>>5] = words[address>>5];
       end
       for (int r = 0; r < job.rows(); r++)
       for (int c = 0; c < ceil_div(16 * job.columns(), LA_BEAT); c++) begin
         longint unsigned address = job.map_base + longint'(r) * job.map_pitch + LA_BEAT * c;
-        words[address>>5] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
-                             $urandom, $urandom};
+        words[address>>5] = {
+          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+        };
         job.earlier[address>>5] = words[address>>5];
       end
       words[job.sum_addr>>5] = {8{32'h5A5A_A5A5}} ^ {$urandom, $urandom};
@@ -485,29 +515,40 @@ package kme_la_tb_pkg;
       fail($sformatf("%s: model refused the picture size", job.name));
     for (int y = 0; y < job.height; y++)
     for (int x = 0; x < job.width; x++)
-      void'(kme_la_model_set_sample(KME_LA_MODEL_CUR, x, y, job.cur.sample[y*job.width+x]));
+    void'(kme_la_model_set_sample(KME_LA_MODEL_CUR, x, y, job.cur.sample[y*job.width+x]));
     for (int r = 0; r < job.refs; r++) begin
       void'(kme_la_model_picture(KME_LA_MODEL_REF0 + r, job.low_width(), job.low_height()));
       for (int y = 0; y < job.low_height(); y++)
       for (int x = 0; x < job.low_width(); x++)
-        void'(kme_la_model_set_sample(KME_LA_MODEL_REF0 + r, x, y,
-                                      job.ref_low[r][y*job.low_width()+x]));
+      void'(kme_la_model_set_sample(
+          KME_LA_MODEL_REF0 + r, x, y, job.ref_low[r][y*job.low_width()+x]
+      ));
     end
     for (int i = 0; i < 64; i++) kme_la_model_set_cost(i, job.cost[i]);
-    count = kme_la_model_job(job.width, job.height, job.ten_bit, job.refs, job.rx, job.ry,
-                             job.cap, job.early, job.spatial, job.tag);
+    count = kme_la_model_job(
+        job.width,
+        job.height,
+        job.ten_bit,
+        job.refs,
+        job.rx,
+        job.ry,
+        job.cap,
+        job.early,
+        job.spatial,
+        job.tag
+    );
     if (count != job.columns() * job.rows())
       fail($sformatf("model gave %0d entries for %s", count, job.describe()));
 
     job.low = new[job.low_width() * job.low_height()];
     for (int y = 0; y < job.low_height(); y++)
     for (int x = 0; x < job.low_width(); x++)
-      job.low[y*job.low_width()+x] = kme_la_model_lowres(x, y);
+    job.low[y*job.low_width()+x] = kme_la_model_lowres(x, y);
     job.entries = new[count];
     for (int r = 0; r < job.rows(); r++)
     for (int c = 0; c < job.columns(); c++)
     for (int w = 0; w < 4; w++)
-      job.entries[r*job.columns()+c][32*w+:32] = kme_la_model_entry_word(c, r, w);
+    job.entries[r*job.columns()+c][32*w+:32] = kme_la_model_entry_word(c, r, w);
     for (int w = 0; w < 8; w++) job.summary[32*w+:32] = kme_la_model_summary_word(w);
   endfunction
 
@@ -602,9 +643,9 @@ package kme_la_tb_pkg;
   // ---------------------------------------------------------------------------
   class kme_la_scoreboard;
     kme_la_memory memory;
-    kme_la_job    ended[$];
-    int           checked_entries = 0;
-    int           ends_seen = 0;
+    kme_la_job    ended          [$];
+    int           checked_entries     = 0;
+    int           ends_seen           = 0;
 
     function new(kme_la_memory memory_in);
       memory = memory_in;
@@ -613,14 +654,14 @@ package kme_la_tb_pkg;
     // Expectation, pictures in memory and the write sets' earlier contents
     function void add(kme_la_job job, longint cycle);
       for (int r = 0; r < job.refs; r++)
-        if (job.ref_job[r] != null) job.ref_low[r] = job.ref_job[r].low;
+      if (job.ref_job[r] != null) job.ref_low[r] = job.ref_job[r].low;
       expect_la_job(job);
       memory.fill_picture(job.cur_base, job.pic_pitch, job.width, job.height, job.ten_bit,
                           job.high_bits, job.cur.sample);
       for (int r = 0; r < job.refs; r++)
-        if (job.ref_job[r] == null)
-          memory.fill_picture(job.ref_base[r], job.ref_pitch, job.low_width(), job.low_height(),
-                              job.ten_bit, job.high_bits, job.ref_low[r]);
+      if (job.ref_job[r] == null)
+        memory.fill_picture(job.ref_base[r], job.ref_pitch, job.low_width(), job.low_height(),
+                            job.ten_bit, job.high_bits, job.ref_low[r]);
       memory.snapshot(job);
       job.submit_cycle = cycle;
       job.row_end = new[job.ctu_rows()];
@@ -644,8 +685,15 @@ package kme_la_tb_pkg;
       job.status    = status;
       job.end_cycle = cycle;
       ends_seen++;
-      note($sformatf("%s ended %s at cycle %0d (%0d cycles)", job.name, status_name(status), cycle,
-                     job.start_cycle < 0 ? 0 : cycle - job.start_cycle));
+      note($sformatf(
+           "%s ended %s at cycle %0d (%0d cycles)",
+           job.name,
+           status_name(
+               status
+           ),
+           cycle,
+           job.start_cycle < 0 ? 0 : cycle - job.start_cycle
+           ));
       if (status == ST_DONE) check_done(job);
       else if (status != ST_FLUSHED) check_partial(job);
       else check_untouched(job);
@@ -659,8 +707,12 @@ package kme_la_tb_pkg;
         if (head().declared < 0)
           fail($sformatf("%s moved memory before %s ended", job.name, head().name));
         if (memory.in_flight != 0 || memory.writes_open != 0)
-          fail($sformatf("%s moved memory with %0d reads and %0d writes of earlier jobs open",
-                         job.name, memory.in_flight, memory.writes_open));
+          fail($sformatf(
+               "%s moved memory with %0d reads and %0d writes of earlier jobs open",
+               job.name,
+               memory.in_flight,
+               memory.writes_open
+               ));
         end_head(head().declared, cycle);
       end
     endfunction
@@ -704,17 +756,30 @@ package kme_la_tb_pkg;
       bit [7:0] expected = expected_byte(job, kind, address);
       bit [7:0] got = memory.read_byte(address);
       if (got !== expected)
-        fail($sformatf("%s: %s byte at %h is %02h, the model gives %02h (%s)", job.name,
-                       source_name(kind), address, got, expected, what));
+        fail($sformatf(
+             "%s: %s byte at %h is %02h, the model gives %02h (%s)",
+             job.name,
+             source_name(
+                 kind
+             ),
+             address,
+             got,
+             expected,
+             what
+             ));
     endfunction
 
     function void check_done(kme_la_job job);
       compare_sets(job);
       for (int k = 0; k < LA_BEAT; k++)
-        compare_byte(job, KIND_SUMMARY, job.sum_addr + k, $sformatf("summary byte %0d", k));
+      compare_byte(job, KIND_SUMMARY, job.sum_addr + k, $sformatf("summary byte %0d", k));
       if (job.written_bytes != job.set_bytes())
-        fail($sformatf("%s: %0d bytes written, the write sets hold %0d", job.name,
-                       job.written_bytes, job.set_bytes()));
+        fail($sformatf(
+             "%s: %0d bytes written, the write sets hold %0d",
+             job.name,
+             job.written_bytes,
+             job.set_bytes()
+             ));
       check_independent(job);
     endfunction
 
@@ -724,14 +789,13 @@ package kme_la_tb_pkg;
       for (int y = 0; y < job.low_height(); y++)
       for (int k = 0; k < job.low_width() * job.bytes(); k++) begin
         address = job.out_base + longint'(y) * job.out_pitch + k;
-        compare_byte(job, KIND_LOWRES, address,
-                     $sformatf("lowres (%0d, %0d)", k / job.bytes(), y));
+        compare_byte(job, KIND_LOWRES, address, $sformatf("lowres (%0d, %0d)", k / job.bytes(), y));
       end
       for (int r = 0; r < job.rows(); r++)
       for (int k = 0; k < 16 * job.columns(); k++) begin
         address = job.map_base + longint'(r) * job.map_pitch + k;
-        compare_byte(job, KIND_MAP, address, $sformatf("entry column %0d row %0d byte %0d", k / 16, r,
-                                                      k % 16));
+        compare_byte(job, KIND_MAP, address, $sformatf(
+                     "entry column %0d row %0d byte %0d", k / 16, r, k % 16));
       end
     endfunction
 
@@ -753,27 +817,46 @@ package kme_la_tb_pkg;
         for (int k = 0; k < LA_BEAT; k++) begin
           bit [255:0] old = job.earlier[job.sum_addr>>5];
           if (memory.read_byte(job.sum_addr + k) !== old[8*k+:8])
-            fail($sformatf("%s ended %s and its summary byte %0d was written", job.name,
-                           status_name(job.status), k));
+            fail($sformatf(
+                 "%s ended %s and its summary byte %0d was written",
+                 job.name,
+                 status_name(
+                     job.status
+                 ),
+                 k
+                 ));
         end
     endfunction
 
     function void check_old_or_new(kme_la_job job, int kind, longint unsigned address);
       bit [255:0] old = job.earlier[address>>5];
-      bit [7:0] got = memory.read_byte(address);
+      bit [  7:0] got = memory.read_byte(address);
       if (job.failed_beats != 0 && address >= job.failed_write &&
           address < job.failed_write + LA_BEAT * job.failed_beats)
         return;
       if (got !== old[8*(address%32)+:8] && got !== expected_byte(job, kind, address))
-        fail($sformatf("%s ended %s: %s byte at %h is %02h, neither the earlier %02h nor the model's %02h",
-                       job.name, status_name(job.status), source_name(kind), address, got,
-                       old[8*(address%32)+:8], expected_byte(job, kind, address)));
+        fail($sformatf(
+             "%s ended %s: %s byte at %h is %02h, neither the earlier %02h nor the model's %02h",
+             job.name,
+             status_name(
+                 job.status
+             ),
+             source_name(
+                 kind
+             ),
+             address,
+             got,
+             old[8*(address%32)+:8],
+             expected_byte(
+                 job, kind, address
+             )
+             ));
     endfunction
 
     function void check_untouched(kme_la_job job);
       if (job.written_bytes != 0)
-        fail($sformatf("%s was flushed and %0d of its bytes were written", job.name,
-                       job.written_bytes));
+        fail($sformatf(
+             "%s was flushed and %0d of its bytes were written", job.name, job.written_bytes));
     endfunction
 
     // -------------------------------------------------------------------------
@@ -795,11 +878,24 @@ package kme_la_tb_pkg;
       for (int y = 0; y < lh; y++)
       for (int x = 0; x < lw; x++) begin
         int got = memory.sample(job.out_base, job.out_pitch, x, y, job.ten_bit);
-        int sum = job.cur.at(2 * x, 2 * y) + job.cur.at(2 * x + 1, 2 * y) +
-                  job.cur.at(2 * x, 2 * y + 1) + job.cur.at(2 * x + 1, 2 * y + 1);
+        int sum = job.cur.at(
+            2 * x, 2 * y
+        ) + job.cur.at(
+            2 * x + 1, 2 * y
+        ) + job.cur.at(
+            2 * x, 2 * y + 1
+        ) + job.cur.at(
+            2 * x + 1, 2 * y + 1
+        );
         if (got != (sum + 2) >> 2)
-          fail($sformatf("%s: lowres sample (%0d, %0d) is %0d, the reduction of the input gives %0d",
-                         job.name, x, y, got, (sum + 2) >> 2));
+          fail($sformatf(
+               "%s: lowres sample (%0d, %0d) is %0d, the reduction of the input gives %0d",
+               job.name,
+               x,
+               y,
+               got,
+               (sum + 2) >> 2
+               ));
         low[y*lw+x] = got;
       end
 
@@ -808,8 +904,8 @@ package kme_la_tb_pkg;
       for (int r = 0; r < job.rows(); r++)
       for (int c = 0; c < job.columns(); c++)
       for (int k = 0; k < 16; k++)
-        entry[r*job.columns()+c][8*k+:8] =
-            memory.read_byte(job.map_base + longint'(r) * job.map_pitch + 16 * c + k);
+      entry[r*job.columns()+c][8*k+:8] =
+          memory.read_byte(job.map_base + longint'(r) * job.map_pitch + 16 * c + k);
 
       for (int r = 0; r < job.rows(); r++)
       for (int c = 0; c < job.columns(); c++) begin
@@ -832,8 +928,16 @@ package kme_la_tb_pkg;
           intra_sads(low, lw, lh, job.ten_bit, bx, by, sad);
           for (int m = 1; m < 4; m++) if (sad[m] < sad[least]) least = m;
           if (intra != sad[least] || mode != least)
-            fail($sformatf("%s: intra cost %0d mode %0d, direct SADs %0d %0d %0d %0d", where,
-                           intra, mode, sad[0], sad[1], sad[2], sad[3]));
+            fail($sformatf(
+                 "%s: intra cost %0d mode %0d, direct SADs %0d %0d %0d %0d",
+                 where,
+                 intra,
+                 mode,
+                 sad[0],
+                 sad[1],
+                 sad[2],
+                 sad[3]
+                 ));
         end
 
         // Each reference's cost as the SAD at its vector plus the vector cost
@@ -848,21 +952,43 @@ package kme_la_tb_pkg;
             continue;
           end
           if (mvx < -job.rx || mvx > job.rx || mvy < -job.ry || mvy > job.ry)
-            fail($sformatf("%s: vector (%0d, %0d) of reference %0d outside RX %0d RY %0d", where,
-                           mvx, mvy, ref_index, job.rx, job.ry));
+            fail($sformatf(
+                 "%s: vector (%0d, %0d) of reference %0d outside RX %0d RY %0d",
+                 where,
+                 mvx,
+                 mvy,
+                 ref_index,
+                 job.rx,
+                 job.ry
+                 ));
           begin
             int pmvx, pmvy, sad_ref;
             predicted(job, entry, ref_index, c, r, pmvx, pmvy);
             sad_ref = 0;
             for (int i = 0; i < 8 && by + i < lh; i++)
             for (int j = 0; j < 8; j++)
-              sad_ref += abs_int(low[(by+i)*lw+bx+j] -
-                                 job.ref_low[ref_index][clamp(by + i + mvy, 0, lh - 1)*lw+
-                                                        clamp(bx + j + mvx, 0, lw - 1)]);
-            if (cost != sad_ref + job.cost[clamp(abs_int(mvx - pmvx), 0, 63)] +
-                        job.cost[clamp(abs_int(mvy - pmvy), 0, 63)])
-              fail($sformatf("%s: reference %0d cost %0d at (%0d, %0d), direct SAD %0d, pmv (%0d, %0d)",
-                             where, ref_index, cost, mvx, mvy, sad_ref, pmvx, pmvy));
+            sad_ref += abs_int(
+                low[(by+i)*lw+bx+j] - job.ref_low[ref_index][clamp(
+                    by+i+mvy, 0, lh-1
+                )*lw+clamp(
+                    bx+j+mvx, 0, lw-1)]
+            );
+            if (cost != sad_ref + job.cost[clamp(
+                    abs_int(mvx-pmvx), 0, 63
+                )] + job.cost[clamp(
+                    abs_int(mvy-pmvy), 0, 63
+                )])
+              fail($sformatf(
+                   "%s: reference %0d cost %0d at (%0d, %0d), direct SAD %0d, pmv (%0d, %0d)",
+                   where,
+                   ref_index,
+                   cost,
+                   mvx,
+                   mvy,
+                   sad_ref,
+                   pmvx,
+                   pmvy
+                   ));
           end
           ref_sum[ref_index] += cost;
         end
@@ -881,8 +1007,14 @@ package kme_la_tb_pkg;
           end
         end
         if (int'(e[`KME_LE_BEST]) != best_code || int'(e[`KME_LE_BEST_COST]) != best_cost)
-          fail($sformatf("%s: best %0d cost %0d, the entry's costs give %0d cost %0d", where,
-                         e[`KME_LE_BEST], e[`KME_LE_BEST_COST], best_code, best_cost));
+          fail($sformatf(
+               "%s: best %0d cost %0d, the entry's costs give %0d cost %0d",
+               where,
+               e[`KME_LE_BEST],
+               e[`KME_LE_BEST_COST],
+               best_code,
+               best_cost
+               ));
         intra_sum += intra;
         best_sum += best_cost;
         intra_blocks += best_code == 2;
@@ -897,9 +1029,20 @@ package kme_la_tb_pkg;
           summary[`KME_LS_BLOCKS] != job.columns() * job.rows() ||
           summary[`KME_LS_REF1_SUM] != ref_sum[1] ||
           summary[`KME_LS_INTRA_BLOCKS] != intra_blocks || summary[`KME_LS_BEST_SUM] != best_sum)
-        fail($sformatf({"%s: summary %h against sums of the entries: intra %0d ref0 %0d ref1 %0d ",
-                        "best %0d intra blocks %0d blocks %0d"}, job.name, summary, intra_sum,
-                       ref_sum[0], ref_sum[1], best_sum, intra_blocks, job.columns() * job.rows()));
+        fail($sformatf(
+             {
+               "%s: summary %h against sums of the entries: intra %0d ref0 %0d ref1 %0d ",
+               "best %0d intra blocks %0d blocks %0d"
+             },
+             job.name,
+             summary,
+             intra_sum,
+             ref_sum[0],
+             ref_sum[1],
+             best_sum,
+             intra_blocks,
+             job.columns() * job.rows()
+             ));
     endfunction
 
     // Predicted vector: the median of the left, above and above-right

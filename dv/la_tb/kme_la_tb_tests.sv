@@ -9,27 +9,27 @@ package kme_la_tb_tests_pkg;
   import kme_la_tb_pkg::*;
 
   class kme_la_tb_tests;
-    virtual kme_tb_ctl     ctl;
-    virtual kme_la_tb_mem  mem;
-    kme_tb_axil_driver     axil;
-    kme_la_memory          memory;
-    kme_la_scoreboard      sb;
+    virtual kme_tb_ctl    ctl;
+    virtual kme_la_tb_mem mem;
+    kme_tb_axil_driver    axil;
+    kme_la_memory         memory;
+    kme_la_scoreboard     sb;
 
-    string                 test_name = "chain";
-    string                 input_dir = "build/inputs";
-    string                 generator = "testsrc2";
-    string                 size = "cif";
-    string                 kind = "";
-    bit                    ten_bit;
-    int                    jobs = 4;
-    int                    read_limit = 32;
-    int                    write_limit = 32;
-    int                    next_tag = 'h1A51;
-    longint unsigned       next_base = 64'h00_FFF8_0000;
-    int                    irq_all;
-    int                    cur_offset = -1;
-    int                    pitch_extra = -1;
-    bit                    random_params;
+    string                test_name      = "chain";
+    string                input_dir      = "build/inputs";
+    string                generator      = "testsrc2";
+    string                size           = "cif";
+    string                kind           = "";
+    bit                   ten_bit;
+    int                   jobs           = 4;
+    int                   read_limit     = 32;
+    int                   write_limit    = 32;
+    int                   next_tag       = 'h1A51;
+    longint unsigned      next_base      = 64'h00_FFF8_0000;
+    int                   irq_all;
+    int                   cur_offset     = -1;
+    int                   pitch_extra    = -1;
+    bit                   random_params;
 
     function new(virtual kme_tb_ctl ctl_in, virtual kme_tb_axil axil_in,
                  virtual kme_la_tb_mem mem_in);
@@ -49,7 +49,7 @@ package kme_la_tb_tests_pkg;
       void'($value$plusargs("cur_offset=%d", cur_offset));
       ten_bit       = $test$plusargs("ten_bit");
       random_params = $test$plusargs("random_params");
-      irq_all = header("KME_LA_IRQ_ALL_MASK");
+      irq_all       = header("KME_LA_IRQ_ALL_MASK");
     endfunction
 
     task tick(int cycles = 1);
@@ -75,8 +75,8 @@ package kme_la_tb_tests_pkg;
       logic [31:0] value;
       reg_read(name, value);
       if ((value & mask) !== (expected & mask))
-        fail($sformatf("%s: %s reads %08h, expected %08h (mask %08h)", what, name, value,
-                       expected, mask));
+        fail($sformatf(
+             "%s: %s reads %08h, expected %08h (mask %08h)", what, name, value, expected, mask));
     endtask
 
     task write_address(string name, longint unsigned address);
@@ -95,19 +95,19 @@ package kme_la_tb_tests_pkg;
       reg_write("REF_PITCH", job.ref_pitch);
       reg_write("OUT_PITCH", job.out_pitch);
       reg_write("MAP_PITCH", job.map_pitch);
-      reg_write("PIC_SIZE", job.width << header("KME_LA_PS_WIDTH_SHIFT") |
-                            job.height << header("KME_LA_PS_HEIGHT_SHIFT"));
+      reg_write("PIC_SIZE", job.width << header("KME_LA_PS_WIDTH_SHIFT") | job.height << header(
+                "KME_LA_PS_HEIGHT_SHIFT"));
       reg_write("MODE", job.mode_value());
-      reg_write("RANGE", job.rx << header("KME_LA_RANGE_RX_SHIFT") |
-                         job.ry << header("KME_LA_RANGE_RY_SHIFT"));
+      reg_write("RANGE", job.rx << header("KME_LA_RANGE_RX_SHIFT") | job.ry << header(
+                "KME_LA_RANGE_RY_SHIFT"));
       reg_write("SEARCH", job.cap << header("KME_LA_SEARCH_CAP_SHIFT"));
       reg_write("EARLY", job.early);
       reg_write("TAG", job.tag);
-      reg_write("AXI_CFG", job.read_limit << header("KME_LA_AXI_CFG_RD_LIMIT_SHIFT") |
-                           job.write_limit << header("KME_LA_AXI_CFG_WR_LIMIT_SHIFT"));
+      reg_write("AXI_CFG", job.read_limit << header("KME_LA_AXI_CFG_RD_LIMIT_SHIFT"
+                ) | job.write_limit << header("KME_LA_AXI_CFG_WR_LIMIT_SHIFT"));
       for (int i = 0; i < 32; i++)
-        axil.write(reg_addr("COST_BASE") + 12'(4 * i),
-                   job.cost[2*i] | job.cost[2*i+1] << header("KME_LA_COST_ODD_SHIFT"));
+        axil.write(reg_addr("COST_BASE") + 12'(4 * i), job.cost[2*i] | job.cost[2*i+1] << header(
+                   "KME_LA_COST_ODD_SHIFT"));
     endtask
 
     task submit_raw();
@@ -118,8 +118,7 @@ package kme_la_tb_tests_pkg;
     task submit(kme_la_job job);
       logic [31:0] value;
       while (sb.pending() >= 3) tick();
-      do reg_read("STATUS", value);
-      while (field_get(value, "KME_LA_STS_QUEUE") >= 2);
+      do reg_read("STATUS", value); while (field_get(value, "KME_LA_STS_QUEUE") >= 2);
       program_job(job);
       sb.add(job, cycle());
       submit_raw();
@@ -132,8 +131,7 @@ package kme_la_tb_tests_pkg;
     // Software sees the end of the last job once STATUS reads idle
     task wait_status_idle();
       logic [31:0] value;
-      do reg_read("STATUS", value);
-      while (value != 0);
+      do reg_read("STATUS", value); while (value != 0);
     endtask
 
     task wait_idle(longint limit = 50_000_000);
@@ -169,21 +167,26 @@ package kme_la_tb_tests_pkg;
     // The RESULT registers hold the summary of the last job done
     task expect_result(kme_la_job job, string what);
       for (int i = 0; i < 8; i++)
-        axil_expect(reg_addr("RESULT_BASE") + 12'(4 * i), job.summary[32*i+:32],
-                    $sformatf("%s: RESULT[%0d]", what, i));
+        axil_expect(reg_addr("RESULT_BASE") + 12'(4 * i), job.summary[32*i+:32], $sformatf(
+                    "%s: RESULT[%0d]", what, i));
     endtask
 
     task axil_expect(logic [11:0] addr, logic [31:0] expected, string what);
       logic [31:0] value;
       axil.read(addr, value);
-      if (value !== expected) fail($sformatf("%s reads %08h, expected %08h", what, value, expected));
+      if (value !== expected)
+        fail($sformatf("%s reads %08h, expected %08h", what, value, expected));
     endtask
 
     // Nothing of the ended job may still be open
     function void check_quiet(string what);
       if (memory.in_flight != 0 || memory.writes_open != 0)
-        fail($sformatf("%s: %0d reads and %0d writes still open after the job ended", what,
-                       memory.in_flight, memory.writes_open));
+        fail($sformatf(
+             "%s: %0d reads and %0d writes still open after the job ended",
+             what,
+             memory.in_flight,
+             memory.writes_open
+             ));
     endfunction
 
     // -------------------------------------------------------------------------
@@ -234,28 +237,27 @@ package kme_la_tb_tests_pkg;
         job.read_limit  = $urandom_range(32, 1);
         job.write_limit = $urandom_range(32, 1);
       end
-      job.ref_job[0]  = ref0;
-      job.ref_job[1]  = ref1;
-      job.pic_pitch   = pitch_of(job.width * job.bytes());
-      job.cur_base    = allocate(longint'(job.pic_pitch) * job.height);
+      job.ref_job[0] = ref0;
+      job.ref_job[1] = ref1;
+      job.pic_pitch  = pitch_of(job.width * job.bytes());
+      job.cur_base   = allocate(longint'(job.pic_pitch) * job.height);
 
       // Rows that start short of a 4 KB page and run across it
       if (cur_offset >= 0) begin
         job.pic_pitch = 128 * ceil_div(job.width * job.bytes(), 128);
-        job.cur_base = allocate(longint'(job.pic_pitch) * job.height + 8192, 4096) + cur_offset;
+        job.cur_base  = allocate(longint'(job.pic_pitch) * job.height + 8192, 4096) + cur_offset;
       end
-      job.out_pitch   = out_pitch_of(job.low_width() * job.bytes());
-      job.out_base    = allocate(longint'(job.out_pitch) * job.low_height());
-      job.map_pitch   = pitch_of(16 * job.columns());
-      job.map_base    = allocate(longint'(job.map_pitch) * job.rows());
-      job.sum_addr    = allocate(128) + 32 * $urandom_range(3);
-      job.ref_pitch   = out_pitch_of(job.low_width() * job.bytes());
+      job.out_pitch = out_pitch_of(job.low_width() * job.bytes());
+      job.out_base  = allocate(longint'(job.out_pitch) * job.low_height());
+      job.map_pitch = pitch_of(16 * job.columns());
+      job.map_base  = allocate(longint'(job.map_pitch) * job.rows());
+      job.sum_addr  = allocate(128) + 32 * $urandom_range(3);
+      job.ref_pitch = out_pitch_of(job.low_width() * job.bytes());
       for (int r = 0; r < 2; r++) begin
         kme_la_job source = r == 0 ? ref0 : ref1;
         job.ref_base[r] = 0;
         if (r < refs && source != null) job.ref_base[r] = source.out_base;
-        else if (r < refs)
-          job.ref_base[r] = allocate(longint'(job.ref_pitch) * job.low_height());
+        else if (r < refs) job.ref_base[r] = allocate(longint'(job.ref_pitch) * job.low_height());
       end
       return job;
     endfunction
@@ -275,13 +277,34 @@ package kme_la_tb_tests_pkg;
 
     function void picture_size(output int width, output int height);
       case (size)
-        "tiny":  begin width = 128;  height = 128;  end
-        "wide":  begin width = 1928; height = 128;  end
-        "odd":   begin width = 352;  height = 261;  end
-        "edges": begin width = 264;  height = 200;  end
-        "hd":    begin width = 1280; height = 720;  end
-        "perf":  begin width = 3840; height = 512;  end
-        default: begin width = 352;  height = 288;  end
+        "tiny": begin
+          width  = 128;
+          height = 128;
+        end
+        "wide": begin
+          width  = 1928;
+          height = 128;
+        end
+        "odd": begin
+          width  = 352;
+          height = 261;
+        end
+        "edges": begin
+          width  = 264;
+          height = 200;
+        end
+        "hd": begin
+          width  = 1280;
+          height = 720;
+        end
+        "perf": begin
+          width  = 3840;
+          height = 512;
+        end
+        default: begin
+          width  = 352;
+          height = 288;
+        end
       endcase
     endfunction
 
@@ -291,9 +314,9 @@ package kme_la_tb_tests_pkg;
       int max_value = ten_bit ? 1023 : 255;
       picture_size(width, height);
       case (generator)
-        "flat":  return flat_picture(width, height, ten_bit ? 600 : 150);
-        "white": return flat_picture(width, height, max_value);
-        "noise": return noise_picture(width, height, 7 + index, max_value);
+        "flat":   return flat_picture(width, height, ten_bit ? 600 : 150);
+        "white":  return flat_picture(width, height, max_value);
+        "noise":  return noise_picture(width, height, 7 + index, max_value);
         "smooth": return noise_picture(width, height, 7, max_value, 5 * index, 3 * index, 1);
         default: begin
           string file_size = size == "perf" ? "3840x512" : size == "wide" ? "1928x128" :
@@ -301,8 +324,18 @@ package kme_la_tb_tests_pkg;
           int file_width = size == "perf" ? 3840 : size == "wide" ? 1928 : size == "hd" ? 1280 : 352;
           int file_height = size == "perf" ? 512 : size == "wide" ? 128 : size == "hd" ? 720 : 288;
           return clip_picture(
-              $sformatf("%s/%s_%s_%0d.raw", input_dir, generator, file_size, ten_bit ? 10 : 8),
-              file_width, file_height, index % 3, width, height, ten_bit, 2 * index, index);
+              $sformatf(
+                  "%s/%s_%s_%0d.raw", input_dir, generator, file_size, ten_bit ? 10 : 8
+              ),
+              file_width,
+              file_height,
+              index % 3,
+              width,
+              height,
+              ten_bit,
+              2 * index,
+              index
+          );
         end
       endcase
     endfunction
@@ -318,7 +351,7 @@ package kme_la_tb_tests_pkg;
         kme_la_job ref1 = refs >= 2 && i >= 2 ? chain[i-2] : null;
         kme_la_job job = new_job($sformatf("%s_%0d", stem, i), frame_picture(i), refs, ref0, ref1);
         for (int r = 0; r < refs; r++)
-          if (job.ref_job[r] == null) preload_reference(job, r, frame_picture(i + 5 + r));
+        if (job.ref_job[r] == null) preload_reference(job, r, frame_picture(i + 5 + r));
         if (i % 3 == 2 && !random_params) job.spatial = 0;
         chain.push_back(job);
       end
@@ -359,8 +392,8 @@ package kme_la_tb_tests_pkg;
       preload_reference(job, 1, frame_picture(0));
       job.ref_base[0] = allocate(longint'(job.ref_pitch) * job.low_height());
       job.ref_base[1] = allocate(longint'(job.ref_pitch) * job.low_height());
-      job.rx  = 64;
-      job.ry  = 32;
+      job.rx = 64;
+      job.ry = 32;
       job.cap = 16;
       submit(job);
       wait_idle();
@@ -369,7 +402,8 @@ package kme_la_tb_tests_pkg;
       per_ctu = real'(job.row_end[rows-2] - job.row_end[0]) / real'((rows - 2) * job.ctu_columns());
       read_ratio = real'(job.read_bytes) / real'(job.ideal_read_bytes());
       strobed = job.written_bytes;
-      $display("FIGURE cycles_per_lowres_ctu %0.1f over lowres CTU rows 1 to %0d", per_ctu, rows - 2);
+      $display("FIGURE cycles_per_lowres_ctu %0.1f over lowres CTU rows 1 to %0d", per_ctu,
+               rows - 2);
       $display("FIGURE read_traffic %0.4f (%0d bytes, ideal %0d)", read_ratio, job.read_bytes,
                job.ideal_read_bytes());
       $display("FIGURE write_bytes %0d in %0d beats, the sets hold %0d bytes", strobed,
@@ -390,7 +424,7 @@ package kme_la_tb_tests_pkg;
       make_chain(chain, 3, "slverr_write");
       run_chain(chain[0:0], "first job");
       victim = chain[1];
-      memory.wr_err_kind  = source;
+      memory.wr_err_kind = source;
       memory.wr_err_burst = source == KIND_SUMMARY ? 1 : $urandom_range(20, 5);
       memory.wr_err_count = 0;
       reg_write("IRQ_ENABLE", irq_all);
@@ -400,8 +434,8 @@ package kme_la_tb_tests_pkg;
       expect_last(victim, ST_ERROR, "write error");
       axil_expect(reg_addr("ERR_ADDR_LO"), memory.wr_err_addr[31:0], "ERR_ADDR_LO");
       axil_expect(reg_addr("ERR_ADDR_HI"), memory.wr_err_addr[39:32], "ERR_ADDR_HI");
-      axil_expect(reg_addr("ERR_INFO"), victim.tag << header("KME_LA_EI_TAG_SHIFT") |
-                  2 << header("KME_LA_EI_RESP_SHIFT") | source, "ERR_INFO");
+      axil_expect(reg_addr("ERR_INFO"), victim.tag << header("KME_LA_EI_TAG_SHIFT") | 2 << header(
+                  "KME_LA_EI_RESP_SHIFT") | source, "ERR_INFO");
       sb.end_head(ST_ERROR, cycle());
       if (source == KIND_SUMMARY) sb.compare_sets(victim);
       memory.wr_err_kind = -1;
@@ -422,9 +456,9 @@ package kme_la_tb_tests_pkg;
       run_chain(chain[0:1], "first jobs");
       victim = chain[2];
       memory.rd_err_source = source;
-      memory.rd_err_burst  = source == 2 ? 150 : 40;
-      memory.rd_err_beat   = 1;
-      memory.rd_err_count  = 0;
+      memory.rd_err_burst = source == 2 ? 150 : 40;
+      memory.rd_err_beat = 1;
+      memory.rd_err_count = 0;
       reg_write("IRQ_ENABLE", irq_all);
       submit(victim);
       wait_irq("ERROR");
@@ -432,8 +466,8 @@ package kme_la_tb_tests_pkg;
       expect_last(victim, ST_ERROR, "read error");
       axil_expect(reg_addr("ERR_ADDR_LO"), memory.rd_err_addr[31:0], "ERR_ADDR_LO");
       axil_expect(reg_addr("ERR_ADDR_HI"), memory.rd_err_addr[39:32], "ERR_ADDR_HI");
-      axil_expect(reg_addr("ERR_INFO"), victim.tag << header("KME_LA_EI_TAG_SHIFT") |
-                  2 << header("KME_LA_EI_RESP_SHIFT") | source, "ERR_INFO");
+      axil_expect(reg_addr("ERR_INFO"), victim.tag << header("KME_LA_EI_TAG_SHIFT") | 2 << header(
+                  "KME_LA_EI_RESP_SHIFT") | source, "ERR_INFO");
       sb.end_head(ST_ERROR, cycle());
       memory.rd_err_source = -1;
       clear_irq();
@@ -449,8 +483,8 @@ package kme_la_tb_tests_pkg;
       kme_la_job victim, after;
       logic [31:0] value;
       make_chain(chain, 2, "abort_summary");
-      victim = chain[0];
-      victim.end_at_summary = 0;
+      victim                  = chain[0];
+      victim.end_at_summary   = 0;
       memory.hold_summary     = 1;
       memory.summary_aw_cycle = -1;
       reg_write("IRQ_ENABLE", irq_all);
@@ -492,7 +526,7 @@ package kme_la_tb_tests_pkg;
       victim = chain[1];
       victim.write_limit = 1;
       victim.end_at_summary = 0;
-      memory.wready_pct  = 25;
+      memory.wready_pct = 25;
       memory.awready_pct = 30;
       reg_write("IRQ_ENABLE", irq_all);
       if (kind == "read") begin
@@ -544,7 +578,7 @@ package kme_la_tb_tests_pkg;
       run_chain(chain[0:0], "first job");
       victim = chain[1];
       queued = new_job("abort_flush_queued", chain[0].cur, 0);
-      late   = new_job("abort_flush_late", chain[1].cur, 1, chain[0]);
+      late = new_job("abort_flush_late", chain[1].cur, 1, chain[0]);
       victim.declared = ST_ABORTED;
       queued.declared = ST_FLUSHED;
       reg_write("IRQ_ENABLE", irq_all);
@@ -560,9 +594,11 @@ package kme_la_tb_tests_pkg;
         fail($sformatf("submit during the drain refused, IRQ_STATUS %h", value));
       wait_irq("ABORTED");
       reg_read("LAST_JOB", value);
-      if (late.status < 0 &&
-          value != (header("KME_LA_LJ_VALID_MASK") | ST_FLUSHED << header("KME_LA_LJ_STATUS_SHIFT") |
-                    queued.tag))
+      if (late.status < 0 && value != (header(
+              "KME_LA_LJ_VALID_MASK"
+          ) | ST_FLUSHED << header(
+              "KME_LA_LJ_STATUS_SHIFT"
+          ) | queued.tag))
         fail($sformatf("LAST_JOB %h after the drain, expected the queued job flushed", value));
       sb.settle_declared(cycle());
       wait_idle();
@@ -582,8 +618,12 @@ package kme_la_tb_tests_pkg;
       submit(chain[0]);
       submit(chain[1]);
       while (chain[0].write_beats < 30 || memory.in_flight == 0) tick();
-      note($sformatf("reset at cycle %0d with %0d reads in flight and %0d writes open", cycle(),
-                     memory.in_flight, memory.writes_open));
+      note($sformatf(
+           "reset at cycle %0d with %0d reads in flight and %0d writes open",
+           cycle(),
+           memory.in_flight,
+           memory.writes_open
+           ));
 
       // Reset while a register read waits for its response
       fork
@@ -691,8 +731,9 @@ package kme_la_tb_tests_pkg;
       tick(8);
       ctl.rst_n <= 1;
       tick(2);
-      note($sformatf("test %s, size %s, generator %s, %0d bits", test_name, size, generator,
-                     ten_bit ? 10 : 8));
+      note($sformatf(
+           "test %s, size %s, generator %s, %0d bits", test_name, size, generator, ten_bit ? 10 : 8
+           ));
       reg_expect("ID", header("KME_LA_ID_VALUE"), "ID");
       reg_expect("VERSION", header("KME_LA_VERSION_VALUE"), "VERSION");
       case (test_name)
@@ -708,10 +749,18 @@ package kme_la_tb_tests_pkg;
         "submit":        test_submit();
         default:         fail($sformatf("unknown test %s", test_name));
       endcase
-      note($sformatf("%0d jobs ended, %0d entries checked, %0d read bursts, %0d write bursts",
-                     sb.ends_seen, sb.checked_entries, memory.read_bursts, memory.write_bursts));
-      note($sformatf("at most %0d reads in flight and %0d writes open", memory.max_in_flight,
-                     memory.max_writes_open));
+      note($sformatf(
+           "%0d jobs ended, %0d entries checked, %0d read bursts, %0d write bursts",
+           sb.ends_seen,
+           sb.checked_entries,
+           memory.read_bursts,
+           memory.write_bursts
+           ));
+      note($sformatf(
+           "at most %0d reads in flight and %0d writes open",
+           memory.max_in_flight,
+           memory.max_writes_open
+           ));
     endtask
   endclass
 
