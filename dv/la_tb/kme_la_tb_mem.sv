@@ -41,7 +41,7 @@ interface kme_la_tb_mem (
   logic             [                2:0] awprot;
   logic             [                3:0] awqos;
   logic                                   awvalid;
-  logic                                   awready;
+  wire                                    awready;
   logic             [`KME_AXI_DATA_W-1:0] wdata;
   logic             [`KME_AXI_STRB_W-1:0] wstrb;
   logic                                   wlast;
@@ -77,9 +77,16 @@ interface kme_la_tb_mem (
     longint          cycle;
   } kme_la_burst;
 
+  typedef struct {
+    bit [255:0] data;
+    bit [31:0]  strb;
+    bit         last;
+  } kme_la_beat;
+
   kme_la_burst         aw_open                [$];
   kme_la_burst         b_queue                [$];
   longint              b_due                  [$];
+  kme_la_beat          early                  [$];
 
   longint              cycle = 0;
   int                  shown_id = 0;
@@ -94,6 +101,17 @@ interface kme_la_tb_mem (
   bit                  aw_waits = 0;
   longint              aw_hold_until = 0;
   int                  outstanding_writes = 0;
+  logic                awready_draw = 0;
+  bit                  aw_after_w = 0;
+  bit                  early_done = 0;
+  bit                  pair_armed = 0;
+  bit                  b_released = 0;
+  int                  held_id = -1;
+  kme_la_job           rd_err_job = null;
+
+  // A subordinate that waits for WVALID still takes an address whose W
+  // beats it has all accepted, because no further WVALID would come for it
+  assign awready = awready_draw && (!aw_after_w || wvalid || early_done);
 
   initial begin
     for (int i = 0; i < 32; i++) busy[i] = 0;
@@ -103,7 +121,6 @@ interface kme_la_tb_mem (
     rdata   = 0;
     rresp   = 0;
     rlast   = 0;
-    awready = 0;
     wready  = 0;
     bvalid  = 0;
     bid     = 0;
@@ -111,8 +128,9 @@ interface kme_la_tb_mem (
   end
 
   function automatic void attach(kme_la_memory memory, kme_la_scoreboard scoreboard);
-    store = memory;
-    sb    = scoreboard;
+    store      = memory;
+    sb         = scoreboard;
+    aw_after_w = memory.aw_after_w;
   endfunction
 
   function automatic int limit_of(bit write);
@@ -204,6 +222,11 @@ interface kme_la_tb_mem (
     store.read_bursts++;
     owner.read_bytes += 32 * (longint'(arlen) + 1);
 
+    if (store.pair && pair_armed && !store.rd_err_sent) begin
+      store.rd_err_source = source;
+      store.rd_err_count  = store.rd_err_burst;
+      store.rd_err_beat   = 0;
+    end
     if (store.rd_err_source >= 0 && !store.rd_err_sent &&
         (source == store.rd_err_source || store.rd_err_when_aw_waits) &&
         (!store.rd_err_when_aw_waits || aw_waits)) begin
@@ -216,8 +239,11 @@ interface kme_la_tb_mem (
           due[arid]     = cycle + 1;
           aw_hold_until = cycle + 400;
         end
+        if (store.hold_errors) held_id = arid;
         store.rd_err_sent = 1;
         store.rd_err_addr = address;
+        store.rd_err_src  = source;
+        rd_err_job        = owner;
         note($sformatf(
              "SLVERR on the %s read at %h, beat %0d of %0d",
              source_name(
@@ -236,13 +262,31 @@ interface kme_la_tb_mem (
   // ---------------------------------------------------------------------------
   function automatic void show_beat();
     int ready_ids[$];
-    int id;
-    for (int i = 0; i < 32; i++) if (busy[i] && due[i] <= cycle) ready_ids.push_back(i);
+
+    // A held failing beat goes out at its release, and once it is due the
+    // channel is quiet, so the design is ready for it
+    if (held_id >= 0 && store.release_held) begin
+      present(held_id);
+      held_id = -1;
+      return;
+    end
+    if (held_id >= 0 && due[held_id] <= cycle &&
+        (!store.pair || (b_queue.size() != 0 && b_queue[0].resp != 2'b00 && b_due[0] <= cycle))) begin
+      store.held_ready = 1;
+      rvalid <= 0;
+      return;
+    end
+
+    for (int i = 0; i < 32; i++)
+    if (busy[i] && due[i] <= cycle && i != held_id) ready_ids.push_back(i);
     if (ready_ids.size() == 0 || $urandom_range(99) >= store.rvalid_pct) begin
       rvalid <= 0;
       return;
     end
-    id       = ready_ids[$urandom_range(ready_ids.size()-1)];
+    present(ready_ids[$urandom_range(ready_ids.size()-1)]);
+  endfunction
+
+  function automatic void present(int id);
     shown_id = id;
     rvalid <= 1;
     rid    <= 5'(id);
@@ -339,7 +383,7 @@ interface kme_la_tb_mem (
     if (store.wr_err_kind == burst.kind && !store.wr_err_sent) begin
       store.wr_err_count++;
       if (store.wr_err_count >= store.wr_err_burst) begin
-        burst.resp               = 2'b10;
+        burst.resp               = store.wr_err_resp;
         store.wr_err_sent        = 1;
         store.wr_err_addr        = address;
         burst.owner.failed_write = address;
@@ -349,20 +393,49 @@ interface kme_la_tb_mem (
     end
     store.write_bursts++;
     aw_open.push_back(burst);
+
+    // Beats taken while the address waited belong to this burst
+    while (early.size() != 0) begin
+      kme_la_beat taken = early.pop_front();
+      take_beat(taken.data, taken.strb, taken.last);
+    end
+    early_done = 0;
   endfunction
 
+  // A beat of a burst whose address waits is kept until the address is
+  // accepted. Only the burst whose AWVALID is high can own it.
   function automatic void accept_write_data();
+    kme_la_beat beat;
+    if ($isunknown({wstrb, wlast}))
+      fail($sformatf("W beat with unknown strobes or last: %h %b", wstrb, wlast));
+    if (aw_open.size() != 0) begin
+      take_beat(wdata, wstrb, wlast);
+      return;
+    end
+    if (!awvalid) fail("W beat accepted before its burst's AWVALID");
+    if (early.size() > int'(awlen))
+      fail($sformatf(
+           "W beat %0d accepted for the waiting burst at %h of %0d beats",
+           early.size(),
+           awaddr,
+           int'(awlen) + 1
+           ));
+    beat.data = wdata;
+    beat.strb = wstrb;
+    beat.last = wlast;
+    early.push_back(beat);
+    early_done = early.size() == int'(awlen) + 1;
+  endfunction
+
+  function automatic void take_beat(bit [255:0] data, bit [31:0] strb, bit last);
     longint unsigned address;
     bit [31:0] strobes;
     kme_la_job job;
 
-    if ($isunknown({wstrb, wlast}))
-      fail($sformatf("W beat with unknown strobes or last: %h %b", wstrb, wlast));
-    if (aw_open.size() == 0) fail("W beat accepted ahead of its address");
     job     = aw_open[0].owner;
     address = aw_open[0].address + 32 * aw_open[0].received;
     strobes = store.set_strobes(job, aw_open[0].kind, address);
-    if (wstrb != strobes)
+    if (strb != strobes)
       fail($sformatf(
            "%s: %s beat at %h with WSTRB %h, the set gives %h",
            job.name,
@@ -370,28 +443,28 @@ interface kme_la_tb_mem (
                aw_open[0].kind
            ),
            address,
-           wstrb,
+           strb,
            strobes
            ));
-    if (wlast != (aw_open[0].received == aw_open[0].beats - 1))
+    if (last != (aw_open[0].received == aw_open[0].beats - 1))
       fail($sformatf(
            "%s: beat %0d of %0d at %h has WLAST %b",
            job.name,
            aw_open[0].received,
            aw_open[0].beats,
            address,
-           wlast
+           last
            ));
     for (int k = 0; k < 32; k++)
     if (strobes[k]) begin
       bit [31:0] seen = job.written.exists(address >> 5) ? job.written[address>>5] : 0;
-      if ($isunknown(wdata[8*k+:8]))
+      if ($isunknown(data[8*k+:8]))
         fail($sformatf("%s: unknown data under strobe %0d at %h", job.name, k, address));
       if (seen[k]) fail($sformatf("%s: byte at %h written twice", job.name, address + k));
       seen[k] = 1;
       job.written[address>>5] = seen;
       job.written_bytes++;
-      store.write_byte(address + k, wdata[8*k+:8]);
+      store.write_byte(address + k, data[8*k+:8]);
     end
     store.write_beats++;
     job.write_beats++;
@@ -405,11 +478,21 @@ interface kme_la_tb_mem (
       end
       b_queue.push_back(burst);
       b_due.push_back(cycle + longint'($urandom_range(store.wlat_max, store.wlat_min)));
+      if (store.pair && burst.resp != 2'b00) pair_armed = 1;
     end
   endfunction
 
   function automatic void show_response();
-    if (b_queue.size() == 0 || b_due[0] > cycle || $urandom_range(
+    bit held = store.pair && store.hold_errors && !b_released && b_queue.size() != 0 &&
+               b_queue[0].resp != 2'b00;
+    if (held && store.release_held && b_due[0] <= cycle) begin
+      b_released = 1;
+      bvalid <= 1;
+      bid    <= 0;
+      bresp  <= b_queue[0].resp;
+      return;
+    end
+    if (held || b_queue.size() == 0 || b_due[0] > cycle || $urandom_range(
             99
         ) >= store.bvalid_pct || (store.hold_summary && b_queue[0].kind == KIND_SUMMARY)) begin
       bvalid <= 0;
@@ -455,6 +538,8 @@ interface kme_la_tb_mem (
       aw_open.delete();
       b_queue.delete();
       b_due.delete();
+      early.delete();
+      early_done         = 0;
       outstanding_writes = 0;
       r_wait             = 0;
       b_wait             = 0;
@@ -462,10 +547,10 @@ interface kme_la_tb_mem (
       aw_stalled         = 0;
       w_stalled          = 0;
       arready <= 1;
-      rvalid  <= 0;
-      awready <= 1;
-      wready  <= 1;
-      bvalid  <= 0;
+      rvalid <= 0;
+      awready_draw <= 1;
+      wready <= 1;
+      bvalid <= 0;
     end else begin
       if ($isunknown({arvalid, rready, awvalid, wvalid, bready}))
         fail($sformatf(
@@ -479,6 +564,30 @@ interface kme_la_tb_mem (
 
       aw_waits = awvalid && !awready;
 
+      // No new address of the failing job later than two cycles after the
+      // failing R handshake
+      if (store.rd_err_taken >= 0 && cycle > store.rd_err_taken + 2 && rd_err_job != null) begin
+        kme_la_job owner;
+        if (arvalid && !ar_stalled && store.read_source(
+                longint'(araddr), owner
+            ) >= 0 && owner == rd_err_job)
+          fail($sformatf(
+               "%s: new AR at %h %0d cycles after the failing R handshake",
+               owner.name,
+               araddr,
+               cycle - store.rd_err_taken
+               ));
+        if (awvalid && !aw_stalled && store.write_kind(
+                longint'(awaddr), owner
+            ) >= 0 && owner == rd_err_job)
+          fail($sformatf(
+               "%s: new AW at %h %0d cycles after the failing R handshake",
+               owner.name,
+               awaddr,
+               cycle - store.rd_err_taken
+               ));
+      end
+
       // Read address
       if (ar_stalled && (!arvalid || {arid, araddr, arlen} != ar_held[52:0]))
         fail("AR payload changed or valid dropped before arready");
@@ -490,6 +599,7 @@ interface kme_la_tb_mem (
       // Read data
       if (rvalid) begin
         if (rready) begin
+          if (rresp != 2'b00 && store.rd_err_taken < 0) store.rd_err_taken = cycle;
           next_beat[shown_id]++;
           if (next_beat[shown_id] == length[shown_id]) begin
             busy[shown_id] = 0;
@@ -509,11 +619,12 @@ interface kme_la_tb_mem (
       if (awvalid && awready) accept_write_address();
       aw_stalled = awvalid && !awready;
       aw_held    = {awid, awaddr, awlen};
-      awready <= cycle >= aw_hold_until && $urandom_range(99) < store.awready_pct;
+      awready_draw <= cycle >= aw_hold_until && $urandom_range(99) < store.awready_pct;
 
       if (w_stalled && (!wvalid || {wlast, wstrb, wdata} !== w_held))
         fail("W payload changed or valid dropped before wready");
-      if (wvalid && aw_open.size() == 0) fail("W beat offered ahead of its address");
+      if (wvalid && aw_open.size() == 0 && !awvalid)
+        fail("W beat offered before its burst's AWVALID");
       if (wvalid && wready) accept_write_data();
       w_stalled = wvalid && !wready;
       w_held    = {wlast, wstrb, wdata};
@@ -522,6 +633,7 @@ interface kme_la_tb_mem (
       // Write response, in order
       if (bvalid) begin
         if (bready) begin
+          if (bresp != 2'b00 && store.wr_err_taken < 0) store.wr_err_taken = cycle;
           take_response();
           b_wait = 0;
           show_response();

@@ -297,6 +297,7 @@ package kme_la_tb_pkg;
     int                      rd_err_count                 = 0;
     bit                      rd_err_sent                  = 0;
     longint unsigned         rd_err_addr                  = 0;
+    int                      rd_err_src                   = -1;
 
     // Write error: the nth burst of a kind from the arm
     int                      wr_err_kind                  = -1;
@@ -304,6 +305,23 @@ package kme_la_tb_pkg;
     int                      wr_err_count                 = 0;
     bit                      wr_err_sent                  = 0;
     longint unsigned         wr_err_addr                  = 0;
+    bit              [  1:0] wr_err_resp                  = 2'b10;
+
+    // Held errors: the failing R beat, and with pair set the failing B as
+    // well, wait until the test releases them in one cycle. With pair set
+    // the failing read is the first read accepted after the failing write's
+    // last W beat.
+    bit                      hold_errors                  = 0;
+    bit                      pair                         = 0;
+    bit                      held_ready                   = 0;
+    bit                      release_held                 = 0;
+
+    // Model cycles of the failing R and B handshakes
+    longint                  rd_err_taken                 = -1;
+    longint                  wr_err_taken                 = -1;
+
+    // AWREADY only in cycles with WVALID high
+    bit                      aw_after_w                   = 0;
 
     // The summary response can be held for an abort
     bit                      hold_summary                 = 0;
@@ -327,6 +345,7 @@ package kme_la_tb_pkg;
       void'($value$plusargs("wready_pct=%d", wready_pct));
       void'($value$plusargs("bvalid_pct=%d", bvalid_pct));
       void'($value$plusargs("wlat_max=%d", wlat_max));
+      aw_after_w = $test$plusargs("aw_after_w");
     endfunction
 
     function bit [255:0] beat(longint unsigned address);

@@ -30,6 +30,7 @@ package kme_la_tb_tests_pkg;
     int                   cur_offset     = -1;
     int                   pitch_extra    = -1;
     bit                   random_params;
+    bit                   two_refs;
 
     function new(virtual kme_tb_ctl ctl_in, virtual kme_tb_axil axil_in,
                  virtual kme_la_tb_mem mem_in);
@@ -49,6 +50,7 @@ package kme_la_tb_tests_pkg;
       void'($value$plusargs("cur_offset=%d", cur_offset));
       ten_bit       = $test$plusargs("ten_bit");
       random_params = $test$plusargs("random_params");
+      two_refs      = $test$plusargs("two_refs");
       irq_all       = header("KME_LA_IRQ_ALL_MASK");
     endfunction
 
@@ -521,9 +523,10 @@ package kme_la_tb_tests_pkg;
       kme_la_job victim, after;
       string what = {"write limit 1, ", kind, " while an AW waits"};
       int status = kind == "abort" ? ST_ABORTED : ST_ERROR;
-      make_chain(chain, 3, "stop_wait");
-      run_chain(chain[0:0], "first job");
-      victim = chain[1];
+      int index = two_refs ? 2 : 1;
+      make_chain(chain, index + 2, "stop_wait");
+      run_chain(chain[0:index-1], "first jobs");
+      victim = chain[index];
       victim.write_limit = 1;
       victim.end_at_summary = 0;
       memory.wready_pct = 25;
@@ -562,9 +565,171 @@ package kme_la_tb_tests_pkg;
       memory.awready_pct          = 70;
       clear_irq();
       reg_write("IRQ_ENABLE", 0);
-      after = new_job("stop_wait_after", chain[2].cur, 1, chain[0]);
+      after = new_job("stop_wait_after", chain[index+1].cur, 1, chain[0]);
       after.write_limit = 1;
       run_chain('{after}, "job after the stop");
+    endtask
+
+    // The held failing beats leave at a negedge where the R channel is quiet
+    // and the design can take a beat, so their handshake falls in the cycle
+    // after the release
+    task release_held();
+      while (!memory.held_ready) tick();
+      repeat (30) @(negedge ctl.clk);
+      while (mem.rvalid || !mem.rready) @(negedge ctl.clk);
+      memory.release_held = 1;
+      @(posedge ctl.clk);
+    endtask
+
+    // Register write accepted in the cycle that the failing R beat is taken
+    task expect_write_with_beat(string what);
+      fork
+        begin
+          @(negedge ctl.clk);
+          if (!(mem.rvalid && mem.rready && mem.rresp != 2'b00))
+            fail($sformatf("%s: the failing R beat is not taken in this cycle", what));
+          if (!(axil.vif.awvalid && axil.vif.awready && axil.vif.wvalid && axil.vif.wready))
+            fail($sformatf("%s: the register write is not accepted in this cycle", what));
+        end
+      join_none
+    endtask
+
+    task expect_read_error(kme_la_job job, string what);
+      axil_expect(reg_addr("ERR_ADDR_LO"), memory.rd_err_addr[31:0], {what, ": ERR_ADDR_LO"});
+      axil_expect(reg_addr("ERR_ADDR_HI"), memory.rd_err_addr[39:32], {what, ": ERR_ADDR_HI"});
+      axil_expect(reg_addr("ERR_INFO"), job.tag << header("KME_LA_EI_TAG_SHIFT") | 2 << header(
+                  "KME_LA_EI_RESP_SHIFT") | memory.rd_err_src, {what, ": ERR_INFO"});
+    endtask
+
+    // SLVERR on a read beat and DECERR on a write response taken in one
+    // cycle. The read is captured.
+    task test_error_pair();
+      kme_la_job chain[$];
+      kme_la_job victim, after;
+      make_chain(chain, 3, "error_pair");
+      run_chain(chain[0:0], "first job");
+      victim              = chain[1];
+      memory.wr_err_kind  = KIND_LOWRES;
+      memory.wr_err_burst = 6;
+      memory.wr_err_count = 0;
+      memory.wr_err_resp  = 2'b11;
+      memory.pair         = 1;
+      memory.hold_errors  = 1;
+      reg_write("IRQ_ENABLE", irq_all);
+      submit(victim);
+      release_held();
+      wait_irq("ERROR");
+      if (memory.rd_err_taken < 0 || memory.rd_err_taken != memory.wr_err_taken)
+        fail($sformatf(
+             "the failing R beat was taken at model cycle %0d and the failing B at %0d",
+             memory.rd_err_taken,
+             memory.wr_err_taken
+             ));
+      note($sformatf(
+           "SLVERR read at %h and DECERR write at %h taken in cycle %0d",
+           memory.rd_err_addr,
+           memory.wr_err_addr,
+           memory.rd_err_taken
+           ));
+      check_quiet("read and write error in one cycle");
+      expect_last(victim, ST_ERROR, "read and write error in one cycle");
+      expect_read_error(victim, "read and write error in one cycle");
+      sb.end_head(ST_ERROR, cycle());
+      memory.wr_err_kind = -1;
+      memory.pair        = 0;
+      memory.hold_errors = 0;
+      clear_irq();
+      reg_write("IRQ_ENABLE", 0);
+      after = new_job("error_pair_after", chain[2].cur, 1, chain[0]);
+      run_chain('{after}, "job after the two errors");
+    endtask
+
+    // An abort accepted in the cycle after a failing R handshake is held: the
+    // job ends with error, the error flushes the queued job, and the abort
+    // then finds nothing queued
+    task test_abort_after_read_error();
+      kme_la_job chain[$];
+      kme_la_job victim, queued, after;
+      logic [31:0] value;
+      string what = "abort the cycle after a read error";
+      make_chain(chain, 3, "abort_after_error");
+      run_chain(chain[0:0], "first job");
+      victim = chain[1];
+      queued = new_job("abort_after_error_queued", chain[0].cur, 0);
+      victim.declared = ST_ERROR;
+      queued.declared = ST_FLUSHED;
+      memory.rd_err_source = 2;
+      memory.rd_err_burst = 60;
+      memory.rd_err_beat = 0;
+      memory.rd_err_count = 0;
+      reg_write("IRQ_ENABLE", irq_all);
+      submit(victim);
+      submit(queued);
+      do @(negedge ctl.clk); while (!(mem.rvalid && mem.rready && mem.rresp != 2'b00));
+      @(posedge ctl.clk);
+      fork
+        begin
+          @(negedge ctl.clk);
+          if (!(axil.vif.awvalid && axil.vif.awready && axil.vif.wvalid && axil.vif.wready))
+            fail($sformatf("%s: the abort is not accepted in the cycle after the R beat", what));
+        end
+      join_none
+      reg_write("CTRL", header("KME_LA_CTRL_ABORT_MASK"), 0);
+      wait_irq("ABORTED");
+      reg_read("IRQ_STATUS", value);
+      if (value != (header("KME_LA_IRQ_ERROR_MASK") | header("KME_LA_IRQ_ABORTED_MASK")))
+        fail($sformatf("%s: IRQ_STATUS %h, expected ERROR and then ABORTED", what, value));
+      expect_read_error(victim, what);
+      expect_last(queued, ST_FLUSHED, what);
+      reg_expect("STATUS", 0, {what, ": STATUS after the held abort"});
+      check_quiet(what);
+      sb.settle_declared(cycle());
+      memory.rd_err_source = -1;
+      clear_irq();
+      reg_write("IRQ_ENABLE", 0);
+      after = new_job("abort_after_error_next", chain[2].cur, 1, chain[0]);
+      run_chain('{after}, "job after the held abort");
+    endtask
+
+    // A submit accepted in the cycle of a failing R handshake stays queued
+    // and runs once the drain is over
+    task test_submit_at_read_error();
+      kme_la_job chain[$];
+      kme_la_job victim, late;
+      logic [31:0] value;
+      string what = "submit in the cycle of a read error";
+      make_chain(chain, 2, "submit_at_error");
+      run_chain(chain[0:0], "first job");
+      victim = chain[1];
+      late = new_job("submit_at_error_late", chain[0].cur, 0);
+      victim.declared = ST_ERROR;
+      memory.rd_err_source = 2;
+      memory.rd_err_burst = 60;
+      memory.rd_err_beat = 0;
+      memory.rd_err_count = 0;
+      memory.hold_errors = 1;
+      reg_write("IRQ_ENABLE", irq_all);
+      submit(victim);
+      program_job(late);
+      sb.add(late, cycle());
+      release_held();
+      expect_write_with_beat(what);
+      reg_write("CTRL", header("KME_LA_CTRL_SUBMIT_MASK"), 0);
+      reg_read("IRQ_STATUS", value);
+      if (value & (header("KME_LA_IRQ_CFG_ERR_MASK") | header("KME_LA_IRQ_OVERFLOW_MASK")))
+        fail($sformatf("%s: submit refused, IRQ_STATUS %h", what, value));
+      wait_irq("ERROR");
+      expect_read_error(victim, what);
+      wait_status_idle();
+      expect_last(late, ST_DONE, what);
+      wait_idle();
+      expect_result(late, what);
+      reg_expect("IRQ_STATUS", header("KME_LA_IRQ_ERROR_MASK") | header("KME_LA_IRQ_DONE_MASK"), {
+                 what, ": IRQ_STATUS"});
+      memory.rd_err_source = -1;
+      memory.hold_errors   = 0;
+      clear_irq();
+      reg_write("IRQ_ENABLE", 0);
     endtask
 
     // An abort of a running job with one queued, and a submit during its
@@ -737,17 +902,20 @@ package kme_la_tb_tests_pkg;
       reg_expect("ID", header("KME_LA_ID_VALUE"), "ID");
       reg_expect("VERSION", header("KME_LA_VERSION_VALUE"), "VERSION");
       case (test_name)
-        "chain":         test_chain();
-        "perf":          test_perf();
-        "slverr_write":  test_slverr_write();
-        "slverr_read":   test_slverr_read();
-        "abort_summary": test_abort_summary();
-        "stop_wait":     test_stop_wait();
-        "reset":         test_reset();
-        "abort_flush":   test_abort_flush();
-        "queue":         test_queue();
-        "submit":        test_submit();
-        default:         fail($sformatf("unknown test %s", test_name));
+        "chain":                  test_chain();
+        "perf":                   test_perf();
+        "slverr_write":           test_slverr_write();
+        "slverr_read":            test_slverr_read();
+        "abort_summary":          test_abort_summary();
+        "stop_wait":              test_stop_wait();
+        "error_pair":             test_error_pair();
+        "abort_after_read_error": test_abort_after_read_error();
+        "submit_at_read_error":   test_submit_at_read_error();
+        "reset":                  test_reset();
+        "abort_flush":            test_abort_flush();
+        "queue":                  test_queue();
+        "submit":                 test_submit();
+        default:                  fail($sformatf("unknown test %s", test_name));
       endcase
       note($sformatf(
            "%0d jobs ended, %0d entries checked, %0d read bursts, %0d write bursts",
