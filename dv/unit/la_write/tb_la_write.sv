@@ -77,7 +77,7 @@ module tb_la_write;
   wire  [                 2:0] m_axi_awprot;
   wire  [                 3:0] m_axi_awqos;
   wire                         m_axi_awvalid;
-  logic                        m_axi_awready = 1'b0;
+  wire                         m_axi_awready;
   wire  [ `KME_AXI_DATA_W-1:0] m_axi_wdata;
   wire  [ `KME_AXI_STRB_W-1:0] m_axi_wstrb;
   wire                         m_axi_wlast;
@@ -187,6 +187,7 @@ module tb_la_write;
   int     out_base_arg = -1;
   bit     rate = 0;
   int     rate_min = 0;
+  bit     aw_after_w = 0;
 
   // ---------------------------------------------------------------------------
   // Run state
@@ -502,33 +503,43 @@ module tb_la_write;
   // ---------------------------------------------------------------------------
   // Memory model
   // ---------------------------------------------------------------------------
-  longint unsigned aw_addr_q         [$];
-  int              aw_len_q          [$];
-  bit              aw_fail_q         [$];
-  int              aw_kind_q         [$];
-  int              w_beat;
-  longint unsigned b_addr_q          [$];
-  bit              b_fail_q          [$];
-  int              b_kind_q          [$];
-  longint          b_due_q           [$];
-  int              kind_count        [4];
-  int              aw_total;
-  int              w_beats;
-  int              b_total;
-  bit              err_expected;
-  longint unsigned err_addr_expected;
-  int              err_kind_seen;
-  longint          err_cycle;
-  longint          stop_cycle;
-  bit              aw_hold;
-  bit              summary_sent;
-  longint          last_b;
-  longint          first_aw;
-  int              raises_after_halt;
-  bit              aw_waiting_at_err;
-  bit              need_aw_wait;
+  logic                    aw_ready_draw = 1'b0;
+  logic            [255:0] early_data           [$];
+  logic            [ 31:0] early_strb           [$];
+  bit                      early_last           [$];
+  bit                      early_done;
+  longint unsigned         aw_addr_q            [$];
+  int                      aw_len_q             [$];
+  bit                      aw_fail_q            [$];
+  int                      aw_kind_q            [$];
+  int                      w_beat;
+  longint unsigned         b_addr_q             [$];
+  bit                      b_fail_q             [$];
+  int                      b_kind_q             [$];
+  longint                  b_due_q              [$];
+  int                      kind_count           [4];
+  int                      aw_total;
+  int                      w_beats;
+  int                      b_total;
+  bit                      err_expected;
+  longint unsigned         err_addr_expected;
+  int                      err_kind_seen;
+  longint                  err_cycle;
+  longint                  stop_cycle;
+  bit                      aw_hold;
+  bit                      summary_sent;
+  longint                  last_b;
+  longint                  first_aw;
+  int                      raises_after_halt;
+  bit                      aw_waiting_at_err;
+  bit                      need_aw_wait;
+
+  // A subordinate that waits for WVALID still takes an address whose W
+  // beats it has all accepted, because no further WVALID would come for it
+  assign m_axi_awready = aw_ready_draw && (!aw_after_w || m_axi_wvalid || early_done);
 
   task automatic memory_reset();
+    early_reset();
     aw_addr_q.delete();
     aw_len_q.delete();
     aw_fail_q.delete();
@@ -557,6 +568,44 @@ module tb_la_write;
     written.delete();
   endtask
 
+  function automatic void early_reset();
+    early_data.delete();
+    early_strb.delete();
+    early_last.delete();
+    early_done = 0;
+  endfunction
+
+  // One W beat of the oldest accepted burst whose beats are not all in
+  task automatic take_beat(input logic [255:0] data, input logic [31:0] strb, input bit last);
+    longint unsigned a;
+    a = aw_addr_q[0] + 32 * w_beat;
+    for (int i = 0; i < 32; i++) begin
+      if (strb[i]) begin
+        if (!exp_mem.exists(a + i)) begin
+          fail($sformatf("byte %h written outside the write sets", a + i));
+        end else begin
+          if (written.exists(a + i)) fail($sformatf("byte %h written twice", a + i));
+          written[a+i] = 1;
+          if (!aw_fail_q[0]) mem[a+i] = data[8*i+:8];
+        end
+      end
+    end
+    if (last != (w_beat == aw_len_q[0]))
+      fail($sformatf("wlast %0d on beat %0d of %0d", last, w_beat, aw_len_q[0] + 1));
+    if (last) begin
+      // Hold the next address back until the failing response is in
+      if (need_aw_wait && aw_fail_q[0]) aw_hold = 1;
+      w_beat = 0;
+      b_addr_q.push_back(aw_addr_q.pop_front());
+      b_fail_q.push_back(aw_fail_q.pop_front());
+      b_kind_q.push_back(aw_kind_q.pop_front());
+      void'(aw_len_q.pop_front());
+      b_due_q.push_back(cycle + pick(b_lat_min, b_lat_max));
+    end else begin
+      w_beat++;
+    end
+  endtask
+
   function automatic int kind_of(input longint unsigned a);
     if (!exp_kind.exists(a)) return KIND_NONE;
     return exp_kind[a];
@@ -576,9 +625,10 @@ module tb_la_write;
   always @(posedge clk) begin
     if (!rst_n) begin
       // The interconnect is reset with the writer and forgets its bursts
-      m_axi_awready <= 1'b0;
-      m_axi_wready  <= 1'b0;
-      m_axi_bvalid  <= 1'b0;
+      aw_ready_draw <= 1'b0;
+      early_reset();
+      m_axi_wready <= 1'b0;
+      m_axi_bvalid <= 1'b0;
       aw_addr_q.delete();
       aw_len_q.delete();
       aw_fail_q.delete();
@@ -623,40 +673,33 @@ module tb_la_write;
         end
         kind_count[kind]++;
         aw_total++;
+
+        // Beats taken while the address waited belong to this burst
+        while (early_data.size() != 0) begin
+          take_beat(early_data.pop_front(), early_strb.pop_front(), early_last.pop_front());
+        end
+        early_done = 0;
       end
 
+      // A beat ahead of its address handshake belongs to the burst whose
+      // AWVALID is high, and to no later burst
       if (m_axi_wvalid && m_axi_wready) begin
         w_beats++;
-        if (aw_addr_q.size() == 0) begin
-          fail("W beat with no address yet");
+        if (aw_addr_q.size() != 0) begin
+          take_beat(m_axi_wdata, m_axi_wstrb, m_axi_wlast);
+        end else if (!m_axi_awvalid) begin
+          fail("W beat before its burst's AWVALID");
+        end else if (early_data.size() > int'(m_axi_awlen)) begin
+          fail($sformatf(
+               "W beat %0d for the waiting burst of %0d beats",
+               early_data.size(),
+               int'(m_axi_awlen) + 1
+               ));
         end else begin
-          longint unsigned a;
-          a = aw_addr_q[0] + 32 * w_beat;
-          for (int i = 0; i < 32; i++) begin
-            if (m_axi_wstrb[i]) begin
-              if (!exp_mem.exists(a + i)) begin
-                fail($sformatf("byte %h written outside the write sets", a + i));
-              end else begin
-                if (written.exists(a + i)) fail($sformatf("byte %h written twice", a + i));
-                written[a+i] = 1;
-                if (!aw_fail_q[0]) mem[a+i] = m_axi_wdata[8*i+:8];
-              end
-            end
-          end
-          if (m_axi_wlast != (w_beat == aw_len_q[0]))
-            fail($sformatf("wlast %0d on beat %0d of %0d", m_axi_wlast, w_beat, aw_len_q[0] + 1));
-          if (m_axi_wlast) begin
-            // Hold the next address back until the failing response is in
-            if (need_aw_wait && aw_fail_q[0]) aw_hold = 1;
-            w_beat = 0;
-            b_addr_q.push_back(aw_addr_q.pop_front());
-            b_fail_q.push_back(aw_fail_q.pop_front());
-            b_kind_q.push_back(aw_kind_q.pop_front());
-            void'(aw_len_q.pop_front());
-            b_due_q.push_back(cycle + pick(b_lat_min, b_lat_max));
-          end else begin
-            w_beat++;
-          end
+          early_data.push_back(m_axi_wdata);
+          early_strb.push_back(m_axi_wstrb);
+          early_last.push_back(m_axi_wlast);
+          early_done = early_data.size() == int'(m_axi_awlen) + 1;
         end
       end
 
@@ -679,7 +722,7 @@ module tb_la_write;
         m_axi_bresp  <= b_fail_q[0] ? 2'(SLVERR) : 2'b00;
       end
 
-      m_axi_awready <= !aw_hold && chance(aw_ready_pct);
+      aw_ready_draw <= !aw_hold && chance(aw_ready_pct);
       m_axi_wready  <= chance(w_ready_pct);
     end
   end
@@ -903,6 +946,7 @@ module tb_la_write;
     void'($value$plusargs("rate_min=%d", rate_min));
     rate = $test$plusargs("rate");
     need_aw_wait = $test$plusargs("need_aw_wait");
+    aw_after_w = $test$plusargs("aw_after_w");
 
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
