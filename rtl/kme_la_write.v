@@ -199,8 +199,9 @@ module kme_la_write (
   // ---------------------------------------------------------------------------
   // Bursts in flight
   // ---------------------------------------------------------------------------
-  // One ring holds every burst from its AW handshake to its response. The W
-  // pointer runs between the two ends, so no W beat leaves before its AW.
+  // A burst enters the ring when its AWVALID is raised and leaves at its
+  // response. Its W beats may leave before its AW handshake, which AXI
+  // allows, because a subordinate can wait for WVALID before AWREADY.
   reg  [ ADDR_W-1:0] ring_addr      [0:RING-1];
   reg  [ KIND_W-1:0] ring_kind      [0:RING-1];
   reg  [        1:0] ring_len       [0:RING-1];
@@ -216,7 +217,6 @@ module kme_la_write (
   reg                aw_valid_reg;
   reg  [ ADDR_W-1:0] aw_addr_reg;
   reg  [        1:0] aw_len_reg;
-  reg  [ KIND_W-1:0] aw_kind_reg;
   reg                prefer_map_reg;
   reg                sum_sent_reg;
 
@@ -227,10 +227,15 @@ module kme_la_write (
   wire               raise_low;
   wire               raise_map;
   wire               raise;
+  wire [ ADDR_W-1:0] raise_addr;
+  wire [        1:0] raise_len;
+  wire [ KIND_W-1:0] raise_kind;
 
   assign aw_fire = aw_valid_reg && m_axi_awready;
 
-  // The submit check keeps the write limit within the ring
+  // The ring count takes a burst from its AWVALID to its response, so it also
+  // bounds the bursts sent and awaiting a response. The submit check keeps the
+  // write limit within the ring.
   assign may_raise = !aw_valid_reg && !halt && (ring_count_reg < prm_wr_limit) &&
                      (ring_count_reg != RING_FULL);
 
@@ -241,6 +246,10 @@ module kme_la_write (
   assign raise_low = may_raise && !sum_due && low_req_valid && (!map_req_valid || !prefer_map_reg);
   assign raise_map = may_raise && !sum_due && map_req_valid && (!low_req_valid || prefer_map_reg);
   assign raise = raise_sum || raise_low || raise_map;
+
+  assign raise_addr = raise_sum ? prm_sum_addr : raise_low ? low_req_addr : map_req_addr;
+  assign raise_len = raise_sum ? 2'd0 : raise_low ? low_req_len : map_req_len;
+  assign raise_kind = raise_sum ? KIND_SUMMARY : raise_low ? KIND_LOWRES : KIND_MAP;
 
   assign low_req_ready = raise_low;
   assign map_req_ready = raise_map;
@@ -269,14 +278,11 @@ module kme_la_write (
 
   always @(posedge clk) begin
     if (raise) begin
-      aw_addr_reg <= raise_sum ? prm_sum_addr : raise_low ? low_req_addr : map_req_addr;
-      aw_len_reg  <= raise_sum ? 2'd0 : raise_low ? low_req_len : map_req_len;
-      aw_kind_reg <= raise_sum ? KIND_SUMMARY : raise_low ? KIND_LOWRES : KIND_MAP;
-    end
-    if (aw_fire) begin
-      ring_addr[tail_reg] <= aw_addr_reg;
-      ring_kind[tail_reg] <= aw_kind_reg;
-      ring_len[tail_reg]  <= aw_len_reg;
+      aw_addr_reg         <= raise_addr;
+      aw_len_reg          <= raise_len;
+      ring_addr[tail_reg] <= raise_addr;
+      ring_kind[tail_reg] <= raise_kind;
+      ring_len[tail_reg]  <= raise_len;
     end
   end
 
@@ -377,7 +383,7 @@ module kme_la_write (
       err_resp_reg   <= 2'd0;
       done_reg       <= 1'b0;
     end else begin
-      if (aw_fire) begin
+      if (raise) begin
         tail_reg <= tail_reg + {{(RING_W - 1) {1'b0}}, 1'b1};
       end
       if (w_end) begin
@@ -386,9 +392,9 @@ module kme_la_write (
       if (b_fire) begin
         b_ptr_reg <= b_ptr_reg + {{(RING_W - 1) {1'b0}}, 1'b1};
       end
-      ring_count_reg <= ring_count_reg + {{(COUNT_W - 1) {1'b0}}, aw_fire} -
+      ring_count_reg <= ring_count_reg + {{(COUNT_W - 1) {1'b0}}, raise} -
                         {{(COUNT_W - 1) {1'b0}}, b_fire};
-      w_count_reg <= w_count_reg + {{(COUNT_W - 1) {1'b0}}, aw_fire} -
+      w_count_reg <= w_count_reg + {{(COUNT_W - 1) {1'b0}}, raise} -
                      {{(COUNT_W - 1) {1'b0}}, w_end};
 
       // First failed response of the job

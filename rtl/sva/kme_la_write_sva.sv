@@ -57,7 +57,8 @@ module kme_la_write_sva (
     input logic                         m_axi_bready,
     input logic                         err_valid,
     input logic                         done,
-    input logic [`KME_LA_WR_KIND_W-1:0] aw_kind_reg,
+    input logic [`KME_LA_WR_KIND_W-1:0] aw_kind,
+    input logic                         raise,
     input logic [ `KME_AXI_LIMIT_W-1:0] ring_count_reg,
     input logic [ `KME_AXI_LIMIT_W-1:0] w_count_reg,
     input logic [                  1:0] out_count_reg,
@@ -94,11 +95,16 @@ module kme_la_write_sva (
   wire             aw_fire = m_axi_awvalid && m_axi_awready;
   wire             w_fire = m_axi_wvalid && m_axi_wready;
   wire             b_take = m_axi_bvalid && m_axi_bready;
+  wire             aw_new;
 
   // ---------------------------------------------------------------------------
   // Burst book-keeping
   // ---------------------------------------------------------------------------
-  // Counts run from reset, because every job ends with all its bursts done
+  // Counts run from reset, because every job ends with all its bursts done.
+  // A burst is raised in the first cycle of its AWVALID, and its length and
+  // address are queued then, because its W beats may come before AWREADY.
+  bit              aw_wait;
+  int              raised;
   int              aw_count;
   int              w_done;
   int              b_count;
@@ -110,6 +116,8 @@ module kme_la_write_sva (
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      aw_wait   <= 1'b0;
+      raised    <= 0;
       aw_count  <= 0;
       w_done    <= 0;
       b_count   <= 0;
@@ -119,11 +127,13 @@ module kme_la_write_sva (
       len_q.delete();
       addr_q.delete();
     end else begin
-      if (aw_fire) begin
-        aw_count <= aw_count + 1;
+      aw_wait <= m_axi_awvalid && !m_axi_awready;
+      if (aw_new) begin
+        raised <= raised + 1;
         len_q.push_back(int'(m_axi_awlen));
         addr_q.push_back(longint'(m_axi_awaddr));
       end
+      if (aw_fire) aw_count <= aw_count + 1;
       if (w_fire) begin
         if (m_axi_wlast) begin
           beat   <= 0;
@@ -176,6 +186,7 @@ module kme_la_write_sva (
   endfunction
 
   int outstanding;
+  assign aw_new      = m_axi_awvalid && !aw_wait;
   assign outstanding = aw_count - b_count;
 
   // ---------------------------------------------------------------------------
@@ -218,6 +229,13 @@ module kme_la_write_sva (
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= int'(prm_wr_limit))
   else $error("%0d bursts await a response at write limit %0d", outstanding, prm_wr_limit);
 
+  // The limit counts a burst from its AWVALID
+  a_raised_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      raised + int'(aw_new) - b_count <= int'(prm_wr_limit))
+  else
+    $error("%0d bursts raised and unanswered at write limit %0d", raised - b_count, prm_wr_limit);
+
   // ---------------------------------------------------------------------------
   // Data channel
   // ---------------------------------------------------------------------------
@@ -232,20 +250,24 @@ module kme_la_write_sva (
   ))
   else $error("W dropped or changed while stalled");
 
-  a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> aw_count > w_done)
-  else $error("W beat with no address sent");
+  // W beats only of a burst whose AWVALID has been raised
+  a_w_after_awvalid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid |-> w_done < raised + int'(aw_new))
+  else $error("W beat of a burst whose AWVALID was not raised");
 
+  // The burst of a W beat is the oldest queued one, or the one raised in
+  // the same cycle when none is queued
   a_w_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_wvalid && len_q.size() > 0 |-> m_axi_wlast == (beat == len_q[0]))
-  else $error("wlast on beat %0d of a burst of length %0d", beat, len_q[0]);
+      m_axi_wvalid |-> m_axi_wlast == (beat == (len_q.size() > 0 ? len_q[0] : int'(m_axi_awlen))))
+  else $error("wlast on beat %0d of a burst of %0d beats", beat, m_axi_awlen + 1);
 
   a_w_in_sets :
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire && addr_q.size() > 0 |-> beat_in_sets(
-      addr_q[0] + 32 * beat, m_axi_wstrb
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> beat_in_sets(
+      (addr_q.size() > 0 ? addr_q[0] : longint'(m_axi_awaddr)) + 32 * beat, m_axi_wstrb
   ))
-  else $error("W beat at %h writes outside the job's write sets", addr_q[0] + 32 * beat);
+  else $error("W beat %0d writes outside the job's write sets", beat);
 
   // ---------------------------------------------------------------------------
   // Responses, summary and done
@@ -255,18 +277,19 @@ module kme_la_write_sva (
   else $error("B not accepted");
 
   a_b_after_w :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> w_done > b_count)
-  else $error("B response for a burst whose W beats are not all sent");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_bvalid |-> w_done > b_count && aw_count > b_count)
+  else $error("B response for a burst whose address or W beats are not all sent");
 
   a_summary_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_awvalid && aw_kind_reg == `KME_LA_WR_SUMMARY |->
+      m_axi_awvalid && aw_kind == `KME_LA_WR_SUMMARY |->
       outstanding == 0 && sum_valid && rd_idle)
   else $error("summary address sent before every earlier write has its response");
 
   a_summary_address :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_awvalid && aw_kind_reg == `KME_LA_WR_SUMMARY |->
+      m_axi_awvalid && aw_kind == `KME_LA_WR_SUMMARY |->
       m_axi_awaddr == prm_sum_addr && m_axi_awlen == 8'd0)
   else $error("summary burst at %h", m_axi_awaddr);
 
@@ -282,9 +305,12 @@ module kme_la_write_sva (
   assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_count == 0)
   else $error("second error reported in one job");
 
+  // A drain completes every burst whose AWVALID was raised, so the WLAST
+  // count meets the address count
   a_idle_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
-      idle |-> aw_count == b_count && w_done == aw_count && !m_axi_awvalid && !m_axi_wvalid)
+      idle |-> raised == aw_count && aw_count == b_count && w_done == aw_count && !m_axi_awvalid &&
+      !m_axi_wvalid)
   else $error("idle with a burst unfinished");
 
   // ---------------------------------------------------------------------------
@@ -343,7 +369,7 @@ module kme_la_write_sva (
   else $error("burst ring past its depth");
 
   a_ring_push :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> ring_count_reg < RING)
+  assert property (@(posedge clk) disable iff (!rst_n) raise |-> ring_count_reg < RING)
   else $error("burst pushed into a full ring");
 
   a_out_buffer :
@@ -375,6 +401,7 @@ endmodule
 
 bind kme_la_write kme_la_write_sva u_sva (
     .*,
+    .aw_kind      (ring_kind[tail_reg-1'b1]),
     .low_reserved (u_low.reserved_reg),
     .low_written  (u_low.written_reg),
     .low_row_count(u_low.row_q_count_reg),
