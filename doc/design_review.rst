@@ -575,11 +575,18 @@ writing the interface document.
    * - W beats sent ahead of their AW are left behind when a drain stops the
        AW, and the next job's bursts take them.
      - Medium
-     - A burst's first W beat is sent only after its AW handshake.
+     - A burst's W beats are sent only once its AWVALID is raised, never
+       earlier, and a drain completes every burst whose AWVALID was raised,
+       its address handshake included. The W beats do not wait for AWREADY,
+       because AXI4 lets a subordinate wait for WVALID before it asserts
+       AWREADY.
      - la_review_drain_abort, la_review_drain_read_error and
        la_review_drain_write_error (write limit 1 with W backpressure, then a
-       new job byte by byte), and the writer's rows la_write_stop_aw_wait
-       and la_write_slverr_aw_wait.
+       new job byte by byte), la_aw_after_w_abort, la_aw_after_w_read_error
+       and la_aw_after_w_write_error (the same with two references against a
+       subordinate that asserts AWREADY only with WVALID high), and the
+       writer's rows la_write_stop_aw_wait, la_write_slverr_aw_wait,
+       la_write_aw_after_w_stop and la_write_aw_after_w_slverr.
    * - A summary at an address that is not a multiple of 32 loses bytes to the
        strobes or crosses a 4 KB page, and a 10-bit current row of 256 bytes
        read as one burst crosses a page.

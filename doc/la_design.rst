@@ -368,13 +368,14 @@ Writer
 
 ``kme_la_write`` owns the AW, W and B channels and uses ``awid`` 0. It takes
 three kinds of write: lowres rows read from the slot once the slot is full,
-map rows from the results unit, and the summary. It sends a burst's first W
-beat only after that burst's AW handshake, keeps W beats in AW order, and
-holds the number of bursts awaiting a response to the write limit. The lowres
+map rows from the results unit, and the summary. It sends a burst's W beats
+once that burst's ``AWVALID`` is raised, without waiting for ``AWREADY``,
+keeps W beats in AW order, and holds the number of bursts awaiting a response
+to the write limit. The lowres
 rows and the map rows may interleave. The summary is sent after every read of
 the job has completed and every earlier write has its response, and its OKAY
-response is the job's completion. On ``job_stop`` it issues no new AW, sends
-the W beats of every burst whose AW was sent, and reports idle once every
+response is the job's completion. On ``job_stop`` it raises no new AW, completes
+every burst whose ``AWVALID`` was raised, and reports idle once every
 response is in. It releases the slot after the CTU's last lowres row has been
 read. The unit is built and passes its unit rows (``unit_la_write``).
 
@@ -428,13 +429,18 @@ row's last beat is taken. Under a stop the writer takes map beats and drops
 them, so the results unit can drain.
 
 One burst is presented at a time from the AW register, at most every other
-cycle, and lowres and map bursts alternate when both wait. From its AW
-handshake to its response each burst holds an entry of a 32-entry ring with
-its kind, length and address. The W channel reads the ring between its two
-ends, so no W beat leaves before its AW handshake, and beats leave through a
-two-entry buffer, so ``wready`` reaches no source. A burst is chosen only
-while the ring holds fewer entries than the write limit, which the submit
-check keeps at 1 to 32. ``bready`` is high out of reset. The summary is
+cycle, and lowres and map bursts alternate when both wait. From the cycle
+that its ``AWVALID`` is raised to its response each burst holds an entry of
+a 32-entry ring with its kind, length and address, written by the same
+choice that loads the AW register. The W channel reads the ring between its
+two ends, so a burst's first beat is loaded in the cycle after its
+``AWVALID`` rises at the earliest, whether or not ``AWREADY`` has come.
+Beats leave through a two-entry buffer, so ``wready`` reaches no source, and
+``awready`` reaches only the AW valid register. A burst is chosen only while
+the ring holds fewer entries than the write limit, which the submit check
+keeps at 1 to 32. The ring thus counts the presented burst as well as those
+sent and awaiting a response, and since only one burst is presented at a
+time, the bursts sent and awaiting a response never exceed the limit. ``bready`` is high out of reset. The summary is
 chosen once ``sum_valid`` and ``rd_idle`` are high, every lowres row and the
 job's last map row (the last CTU, block row ((HL - 1) >> 3) mod 8) have been
 sent, and the ring is empty. ``done`` rises in the cycle after its OKAY
@@ -444,15 +450,16 @@ The first non-OKAY response pulses ``err_valid`` with the burst's address,
 the source of its kind and the response, and stops the writer as
 ``job_stop`` does. A stopped writer chooses no new burst and issues no new
 tile read. An AW already presented stays until it is accepted, as AXI
-requires, and its W beats follow. The write rates measured in the unit
+requires, and its W beats are sent, so the drain completes every burst whose
+``AWVALID`` was raised. The write rates measured in the unit
 bench, with every channel ready, a response latency of 100 cycles and a
 write limit of 32, are listed below.
 
 =========  ====================  ===============  ==================================
 Samples    Beats per cycle       Cycles per CTU   Make target (test)
 =========  ====================  ===============  ==================================
-8 bits     0.593                 269              make test (la_write_rate_8)
-10 bits    0.594                 485              make test (la_write_rate_10)
+8 bits     0.598                 267              make test (la_write_rate_8)
+10 bits    0.634                 454              make test (la_write_rate_10)
 =========  ====================  ===============  ==================================
 
 Unit Ports

@@ -244,8 +244,9 @@ Abort
 -----
 
 Writing 1 to ``CTRL.ABORT`` while a job runs stops it. The engine issues no
-new read or write, sends the W beats of every write burst whose address it
-has sent, and waits for every read and write response of the job. It then
+new read or write, completes the address handshake and the W beats of every
+write burst whose ``AWVALID`` it has raised, and waits for every read and
+write response of the job. It then
 ends the running job as aborted, records one flushed job for each job that
 was queued when the abort was accepted, in queue order, and sets ``ABORTED``.
 Jobs submitted after the abort was accepted stay queued, and the first of
@@ -509,8 +510,9 @@ the last beat of a burst at the right picture edge has clear strobes.
 Order
 -----
 
-A burst's first W beat is sent only after its AW handshake, and W beats
-follow AW order. The order of the lowres and map bursts among themselves is
+A burst's W beats are sent only once its ``AWVALID`` has been raised, and
+they can be sent before its AW handshake, so a subordinate may wait for
+``WVALID`` before it asserts ``AWREADY``. W beats follow AW order. The order of the lowres and map bursts among themselves is
 not specified. The summary's address is sent only after every read of the
 job has completed and every earlier write of the job has its response, and
 the job is done when the summary's response is accepted. Every write of a job

@@ -119,7 +119,7 @@ raises ``rd_idle`` at a random time after the last fill. Every sample and map
 beat is drawn from a hash of the job, the CTU and the position.
 
 The memory model varies AW, W and B readiness and the response latency, and
-flags a W beat that has no address yet, a burst that crosses 4 KB, any byte
+flags a W beat of a burst whose ``AWVALID`` has not been raised, a burst that crosses 4 KB, any byte
 outside the write sets, a byte written twice and a new address after a stop
 or an error. Expected bytes are computed in the bench from the slot contents
 and map beats that it supplies, with the formulas of the interface document,
@@ -127,7 +127,7 @@ and a job that ends done must have written every byte of its sets. After a
 stop or an error each written byte must hold its final value, and the error
 report must name the failing burst's address, kind and response. The bound
 checker ``kme_la_write_sva`` adds the stable payloads, the fixed AW fields,
-the write limit, W after AW, wlast, the write sets by strobe, the summary
+the write limit counted from ``AWVALID``, W only after ``AWVALID``, wlast, the write sets by strobe, the summary
 after every response, done after the summary's OKAY response, one error per
 job and the FIFO depths. The rows are listed below. Every row with a stop or
 an error runs a second job that must end done and byte exact.
@@ -159,6 +159,9 @@ la_write_reset_8, _10     Reset of one to three cycles in mid-job with bursts
                           first cycle after it
 la_write_mix_s31 to _s33  Mixed sizes, depths, limits (3, 7, 16), gaps and
                           latencies, two or three jobs each
+la_write_aw_after_w_*     ``awready`` only in cycles with ``wvalid`` high: a
+                          job at 8 and at 10 bits, a stop and a write error
+                          while an AW waits
 la_write_rate_8, _10      1920x128 with every channel ready, write rate
 ========================  =====================================================
 
@@ -189,7 +192,12 @@ AR, R               Latency drawn per burst (``+lat_min``, ``+lat_max``), beats
                     of all due bursts interleaved at random across IDs, random
                     ``arready`` and ``rvalid``
 AW, W, B            Random ``awready`` and ``wready``, each response after a
-                    random delay and shown with random ``bvalid``, in order
+                    random delay and shown with random ``bvalid``, in order.
+                    With ``+aw_after_w``, ``awready`` only in cycles with
+                    ``wvalid`` high, or once every W beat of the waiting
+                    burst has been taken
+Held errors         The failing R beat, alone or with a failing B response,
+                    held and then released in one cycle at a quiet R channel
 SLVERR              On the nth read burst of one source (current picture,
                     reference 0 or 1) at a chosen beat, optionally only a burst
                     accepted while an AW waits, or on the nth write burst of one
@@ -211,7 +219,10 @@ Writes              Inside the write sets, ``awid`` 0, each burst at the start
                     exactly the set's bytes, ``wlast`` on the last beat, no
                     byte written twice, no more open than the write limit
 4 KB                No read or write burst crosses a 4 KB boundary
-W before AW         A W beat offered while no sent address awaits data
+W before AWVALID    A W beat of a burst whose ``AWVALID`` has not been
+                    raised, or past the length of the waiting burst
+After a read error  No new AR or AW of the failing job later than two cycles
+                    after the failing R handshake
 Summary             Its address sent with no read in flight and no earlier
                     write open, and the job done at its OKAY response with
                     nothing open
@@ -297,6 +308,16 @@ la_queue                       Three jobs submitted back to back, a fourth that
 la_submit                      Each of the 31 misaligned summary addresses, REFS
                                3 and a width that is not a multiple of 8 refused,
                                then a job
+la_aw_after_w_tiny_8,          ``awready`` only in cycles with ``wvalid`` high,
+la_aw_after_w_chain_10         on one 128x128 job and on three 10-bit jobs
+la_aw_after_w_abort, _read_    The stop rows of the review findings with two
+error, _write_error            references against that subordinate
+la_error_pair                  SLVERR on a read beat and DECERR on a write
+                               response in one cycle, the read captured
+la_abort_after_read_error      An abort accepted in the cycle after a failing R
+                               handshake, held, with the job ending in error
+la_submit_at_read_error        A submit accepted in the cycle of a failing R
+                               handshake, which runs after the drain
 la_review_*                    The review findings (section Review Findings)
 la_perf_8, la_perf_10          The throughput rows (section Throughput)
 =============================  ==================================================
