@@ -29,18 +29,20 @@ check: lint test test-verilator coverage coverage-frac elab formal mutants
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each shipped file list
 # -----------------------------------------------------------------------------
-# The refinement engine leaves the fetch engine's field ports open, because
-# FIELD = 0 removes the logic behind them. Its slang run passes only when each
-# warning is waived by name in rtl/lint/slang_frac_waivers.txt, and Verilator
-# waives the same ports in rtl/lint/waivers.vlt. The lookahead engine's new
-# units and its fetch engine (FIELD = 0, REDUCE = 1) are linted each as a top,
-# and its top level is linted whole. That top leaves open the same write
-# channel outputs of its fetch engine, so its slang run is held to its own
-# waivers in rtl/lint/slang_la_waivers.txt.
+# Each slang run passes only when every warning it prints is waived by name,
+# with a reason, in that run's own list: slang_waivers.txt (kme_top),
+# slang_frac_waivers.txt, slang_la_units_waivers.txt and slang_la_waivers.txt
+# in rtl/lint. Verilator's waivers are in rtl/lint/waivers.vlt. The refinement
+# engine leaves the fetch engine's field ports open, because FIELD = 0 removes
+# the logic behind them. The lookahead engine's new units are linted together
+# as tops, its fetch engine (FIELD = 0, REDUCE = 1) on its own, and its top
+# level whole, which leaves open the same write channel outputs of its fetch
+# engine.
 lint:
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_top \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(RTL_LIST)
-	slang --top kme_top -Weverything -f rtl/kme_macros.f -f $(RTL_LIST)
+	python3 rtl/lint/slang_check.py rtl/lint/slang_waivers.txt -- \
+	  slang --top kme_top -Weverything -f rtl/kme_macros.f -f $(RTL_LIST)
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_frac_top \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(FRAC_LIST)
 	python3 rtl/lint/slang_check.py rtl/lint/slang_frac_waivers.txt -- \
@@ -55,7 +57,8 @@ lint:
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_fetch -GFIELD=0 -GREDUCE=1 \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)
-	slang --top kme_la_regs --top kme_la_results --top kme_la_write --top kme_la_intra \
+	python3 rtl/lint/slang_check.py rtl/lint/slang_la_units_waivers.txt -- \
+	  slang --top kme_la_regs --top kme_la_results --top kme_la_write --top kme_la_intra \
 	  -Weverything -f rtl/kme_macros.f -f $(LA_LIST)
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module kme_la_top \
 	  rtl/lint/waivers.vlt -f rtl/kme_macros.f -f $(LA_LIST)

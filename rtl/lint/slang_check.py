@@ -7,6 +7,8 @@
 Usage: slang_check.py WAIVERS -- slang ARGS...
 
 Each waiver line is: file, warning option without -W, quoted name, reason.
+The name is the first quoted name in the warning, or the identifier at its
+position when the message quotes none (an unused module, for example).
 A warning that no waiver names, a waiver that no warning uses, an error, a
 line that cannot be read, a warning count that differs from the summary, or a
 nonzero exit each fail the check.
@@ -15,8 +17,10 @@ import re
 import subprocess
 import sys
 
-WARNING = re.compile(r"^(?P<file>[^:\s]+):\d+:\d+: warning: (?P<text>.*) \[-W(?P<option>[\w-]+)\]$")
+WARNING = re.compile(r"^(?P<file>[^:\s]+):(?P<line>\d+):(?P<column>\d+): warning: (?P<text>.*) "
+                     r"\[-W(?P<option>[\w-]+)\]$")
 NAME = re.compile(r"'([^']+)'")
+IDENTIFIER = re.compile(r"[A-Za-z_][A-Za-z0-9_$]*")
 SUMMARY = re.compile(r"^Build succeeded: 0 errors, (\d+) warnings?$")
 
 
@@ -33,6 +37,20 @@ def read_waivers(path):
             waivers.append(dict(file=fields[0], option=fields[1], name=fields[2].strip("'"),
                                 line=number, used=0))
     return waivers
+
+
+def warned_name(match):
+    quoted = NAME.search(match.group('text'))
+    if quoted:
+        return quoted.group(1)
+    try:
+        with open(match.group('file')) as handle:
+            lines = handle.read().splitlines()
+        text = lines[int(match.group('line')) - 1]
+    except (OSError, IndexError):
+        return None
+    found = IDENTIFIER.match(text, int(match.group('column')) - 1)
+    return found.group(0) if found else None
 
 
 def main():
@@ -52,14 +70,14 @@ def main():
             continue
         if ': warning: ' in line:
             match = WARNING.match(line)
-            name = NAME.search(match.group('text')) if match else None
+            name = warned_name(match) if match else None
             if not match or not name:
                 problems.append(f'unread warning: {line}')
                 continue
             warnings += 1
             found = [w for w in waivers
                      if w['file'] == match.group('file') and w['option'] == match.group('option')
-                     and w['name'] == name.group(1)]
+                     and w['name'] == name]
             if not found:
                 problems.append(f'not waived: {line}')
             for waiver in found:
