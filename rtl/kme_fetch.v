@@ -159,12 +159,14 @@ module kme_fetch #(
   // ---------------------------------------------------------------------------
   reg                     start_reg;
   reg                     err_flag_reg;
+  wire                    err_any;
   wire                    halt;
   wire [`KME_CTU_IDX_W:0] releases;
   wire [            21:0] ry_pitch;
   wire                    ry_pitch_valid;
 
-  assign halt = job_stop || err_flag_reg;
+  // A failed response stops the engine in the cycle that it is reported
+  assign halt = job_stop || err_flag_reg || err_any;
 
   always @(posedge clk) begin
     if (rst_n && job_clear) begin
@@ -537,58 +539,34 @@ module kme_fetch #(
   // ---------------------------------------------------------------------------
   // First failed response of the job
   // ---------------------------------------------------------------------------
-  // A read and a write failing in one cycle report the read
-  reg                       err_flag_next;
-  reg                       err_valid_reg;
-  reg                       err_valid_next;
-  reg [`KME_AXI_ADDR_W-1:0] err_addr_reg;
-  reg [`KME_AXI_ADDR_W-1:0] err_addr_next;
-  reg [     `KME_SRC_W-1:0] err_src_reg;
-  reg [     `KME_SRC_W-1:0] err_src_next;
-  reg [                1:0] err_resp_reg;
-  reg [                1:0] err_resp_next;
+  // A read failure leaves the beat register one cycle after its R handshake,
+  // and a field write failure is held here for one cycle after its B
+  // handshake, so both reach job control in the same cycle as an abort
+  // accepted with them. A read and a write failing in one cycle report the read.
+  reg                       wr_err_valid_reg;
+  reg [`KME_AXI_ADDR_W-1:0] wr_err_addr_reg;
+  reg [                1:0] wr_err_resp_reg;
 
-  always @(*) begin
-    err_flag_next  = err_flag_reg;
-    err_valid_next = 1'b0;
-    err_addr_next  = err_addr_reg;
-    err_src_next   = err_src_reg;
-    err_resp_next  = err_resp_reg;
-    if (!err_flag_reg && rd_bad_valid) begin
-      err_flag_next  = 1'b1;
-      err_valid_next = 1'b1;
-      err_addr_next  = rd_bad_addr;
-      err_src_next   = rd_bad_src;
-      err_resp_next  = rd_bad_resp;
-    end else if (!err_flag_reg && wr_bad_valid) begin
-      err_flag_next  = 1'b1;
-      err_valid_next = 1'b1;
-      err_addr_next  = wr_bad_addr;
-      err_src_next   = `KME_SRC_FIELD_WR;
-      err_resp_next  = wr_bad_resp;
-    end
-  end
+  assign err_any = rd_bad_valid || wr_err_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n || job_clear) begin
-      err_flag_reg  <= 1'b0;
-      err_valid_reg <= 1'b0;
-      err_addr_reg  <= {`KME_AXI_ADDR_W{1'b0}};
-      err_src_reg   <= {`KME_SRC_W{1'b0}};
-      err_resp_reg  <= 2'b00;
+      err_flag_reg     <= 1'b0;
+      wr_err_valid_reg <= 1'b0;
+      wr_err_addr_reg  <= {`KME_AXI_ADDR_W{1'b0}};
+      wr_err_resp_reg  <= 2'b00;
     end else begin
-      err_flag_reg  <= err_flag_next;
-      err_valid_reg <= err_valid_next;
-      err_addr_reg  <= err_addr_next;
-      err_src_reg   <= err_src_next;
-      err_resp_reg  <= err_resp_next;
+      err_flag_reg     <= err_flag_reg || err_any;
+      wr_err_valid_reg <= wr_bad_valid;
+      wr_err_addr_reg  <= wr_bad_addr;
+      wr_err_resp_reg  <= wr_bad_resp;
     end
   end
 
-  assign err_valid = err_valid_reg;
-  assign err_addr = err_addr_reg;
-  assign err_src = err_src_reg;
-  assign err_resp = err_resp_reg;
+  assign err_valid = err_any && !err_flag_reg;
+  assign err_addr = rd_bad_valid ? rd_bad_addr : wr_err_addr_reg;
+  assign err_src = rd_bad_valid ? rd_bad_src : `KME_SRC_FIELD_WR;
+  assign err_resp = rd_bad_valid ? rd_bad_resp : wr_err_resp_reg;
 
   assign idle      = (reads_allocated == {`KME_AXI_LIMIT_W{1'b0}}) && !rd_busy && !field_busy && !cur_busy &&
                      (writes_outstanding == {FIELD_CNT_W{1'b0}});
