@@ -9,7 +9,30 @@
 set clock_period 3000
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# Hold compares the launch and capture of one clock edge, so the cycle jitter
+# in the setup figure does not apply to it. The hold figure covers the skew
+# left between estimate and extraction.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold  20 [get_clocks clk]
+
+# -----------------------------------------------------------------------------
+# Port drive and load
+# -----------------------------------------------------------------------------
+# Every data input is driven by an x2 buffer of the library, and every output
+# drives about four such buffer inputs, as a block beside others in a
+# floorplan sees. Loads are in fF. The reset gets its driver in kme_reset.sdc.
+set port_driver BUFx2_ASAP7_75t_R
+set port_load   2.0
+
+set driven_inputs {}
+foreach port [all_inputs] {
+  if {[lsearch -exact {clk rst_n} [get_full_name $port]] < 0} {
+    lappend driven_inputs $port
+  }
+}
+set_driving_cell -lib_cell $port_driver -pin Y $driven_inputs
+set_load $port_load [all_outputs]
 
 # -----------------------------------------------------------------------------
 # Port delays as shares of the period
