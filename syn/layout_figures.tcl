@@ -103,6 +103,13 @@ puts $figures_file "unrouted_nets        $unrouted"
 close $figures_file
 
 # -----------------------------------------------------------------------------
+# Router rules on the final wires
+# -----------------------------------------------------------------------------
+# The routed timing repair routes its own changes after the router's report
+# is written, so the rules are checked again on the final database.
+drt::check_drc -output_file $::env(REPORTS_DIR)/6_final_drc.rpt
+
+# -----------------------------------------------------------------------------
 # Worst paths per corner
 # -----------------------------------------------------------------------------
 set paths_file $::env(REPORTS_DIR)/kme_paths.rpt

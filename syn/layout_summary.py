@@ -40,16 +40,31 @@ if missing:
     print('missing figures: ' + ', '.join(missing))
     sys.exit(1)
 
-# Router violations, one block per violation in the report
-drc_file = reports / '5_route_drc.rpt'
-if not drc_file.is_file():
-    print(f'missing report: {drc_file.name}')
-    sys.exit(1)
-drc_count = len(re.findall(r'^\s*violation type:', drc_file.read_text(), re.M))
+# Router violations, one block per violation in each report: the router's
+# own report, written before the routed timing repair, and the check of the
+# final database, which is the one that signs the layout off
+def count_violations(name):
+    path = reports / name
+    if not path.is_file():
+        print(f'missing report: {name}')
+        sys.exit(1)
+    count = 0
+    for line in path.read_text().splitlines():
+        if re.match(r'violation type:', line):
+            count += 1
+        elif not re.match(r'\s+(srcs:|bbox = )', line):
+            print(f'unparsed line in {name}: {line}')
+            sys.exit(1)
+    return count
+
+
+route_drc_count = count_violations('5_route_drc.rpt')
+drc_count = count_violations('6_final_drc.rpt')
+figures['drc_violations_router'] = str(route_drc_count)
 figures['drc_violations'] = str(drc_count)
 # The router lists at most 20,000 violations, drawn from all that it found.
-if drc_count >= 20000:
-    figures['drc_violations'] = f'{drc_count} or more'
+if route_drc_count >= 20000:
+    figures['drc_violations_router'] = f'{route_drc_count} or more'
 
 # Stage time and peak memory, one line at the end of each stage's log
 stage_seconds = 0.0
@@ -70,7 +85,7 @@ if stage_lines == 0:
 figures['stage_time_min'] = f'{stage_seconds / 60:.1f}'
 figures['peak_memory_gb'] = f'{peak_kb / 1024 / 1024:.1f}'
 
-for name in expected + ['drc_violations', 'stage_time_min', 'peak_memory_gb']:
+for name in expected + ['drc_violations_router', 'drc_violations', 'stage_time_min', 'peak_memory_gb']:
     value = figures[name]
     if name.endswith('_ps') and re.fullmatch(r'-?\d+\.\d+', value):
         value = f'{float(value):.1f}'
@@ -85,7 +100,7 @@ for name in ['setup_wns_wc_ps', 'hold_wns_bc_ps', 'hold_wns_wc_ps', 'setup_wns_b
     elif float(value) < 0:
         failures.append(f'{name} is negative')
 if drc_count:
-    failures.append('the router left DRC violations')
+    failures.append('the final routed database has DRC violations')
 if figures['unrouted_nets'] != '0':
     failures.append('nets are left unrouted')
 for failure in failures:
