@@ -85,14 +85,13 @@ Registers
 
 The register port is an AXI4-Lite subordinate with 32-bit data. Address bits
 1:0 are ignored. A write changes the bytes whose strobe is set. The write
-address and data can arrive in either order or together, and each response is
-held until it is accepted. Reads of unmapped addresses return zero, writes to
+address and data can arrive in either order or together. A write is accepted
+in the cycle of the later of its AW and W handshakes. Each response is held
+until it is accepted. Reads of unmapped addresses return zero, writes to
 them are ignored, and both get OKAY. The response is always OKAY.
 
 A read and a write that are accepted in the same cycle are ordered read first:
-the read returns the value from before the write. A hardware event that sets a
-bit of ``IRQ_STATUS`` in the same cycle as a write of 1 to clear it leaves the
-bit set.
+the read returns the value from before the write.
 
 The register map is listed below. Addresses are byte offsets.
 
@@ -164,6 +163,14 @@ CFG_ERR   A submit fails the parameter check
 OVERFLOW  A submit finds the queue full
 ========  =====================================================================
 
+A write of 1 to clear a bit of ``IRQ_STATUS`` that is accepted no later than
+the cycle in which an event sets the bit leaves it set, and one accepted later
+clears it. ``DONE``, ``ERROR`` and ``ABORTED`` are set in the cycle after the
+trailer handshake that sets them, so a write of 1 to clear one of them that is
+accepted in the cycle of that handshake or the next leaves it set. ``ABORTED``
+from an abort that finds no job to stop or flush is set two cycles after that
+``CTRL`` write is accepted.
+
 ``irq`` is high while any bit of ``IRQ_STATUS`` AND ``IRQ_ENABLE`` is set.
 ``ERR_ADDR`` and ``ERR_INFO`` capture the first non-OKAY response of a job and
 keep it until the next job fails. ``ERR_ADDR`` holds the start address of the
@@ -204,16 +211,18 @@ Frame start and completion
 
 When no job is running and the queue holds a job, the frame starts: the head
 of the queue becomes the running job. A job ends as done, error or aborted,
-and then the next queued job starts. Every accepted job ends with exactly one
-trailer.
+and then the next queued job starts. The next frame starts in the cycle after
+the previous job's last trailer is accepted. With two jobs queued, a submit
+accepted in that cycle therefore overflows, and one accepted a cycle later is
+queued. Every accepted job ends with exactly one trailer.
 
 Abort
 -----
 
-Writing 1 to ``CTRL.ABORT`` while a job runs stops it. The engine issues no
-new read or search, completes every outstanding AXI transaction and discards
-the data, lets searches already started finish, and sends the records that
-are complete in record order without gaps. It then sends the running job's
+Writing 1 to ``CTRL.ABORT`` while a job runs stops it. The engine completes
+every outstanding AXI transaction and discards the data, lets searches already
+started finish, and sends the records that are complete in record order
+without gaps. It then sends the running job's
 trailer with status aborted and one trailer with status flushed for each job
 that was queued when the abort was accepted, in queue order, and sets
 ``ABORTED``. Jobs submitted after the abort was accepted stay queued, and the
@@ -228,7 +237,10 @@ are sent. A write of 1 to both ``CTRL.ABORT`` and
 ``CTRL.SUBMIT`` acts as the abort followed by the submit, and the submit sees
 the queue level from before the abort. An abort in the cycle that the running job completes does not
 change that job: its trailer is done, and the abort acts on the queued jobs
-once that trailer is sent.
+once that trailer is sent. A job completes once its last search has finished
+and every response of the job has been accepted, which the ports do not show.
+An abort accepted after the job's last AXI response and before its trailer can
+therefore leave it done or aborted.
 
 Error
 -----
@@ -237,13 +249,15 @@ A response other than OKAY on any read or write fails the running job. Its
 data is never used. Handling then follows the abort, with status error for the
 running job and ``ERROR`` set instead of ``ABORTED``. The jobs flushed are
 those queued in the cycle that the error is accepted, and jobs submitted later
-stay queued. An error is never held, because every transaction of a job
+stay queued. A job whose submit is accepted in that cycle stays queued, as with
+an abort. An error is never held, because every transaction of a job
 completes before the job can end. The failing address and source go to
 ``ERR_ADDR`` and ``ERR_INFO``. For a write the address is the ``AWADDR`` of
 the failing write. A later error in the same job is not captured.
 
-After an abort or error no new read, write or search is issued. Field writes
-already issued complete, so the output field can hold the entries of some of
+An AR or AW can still be presented in the two cycles after an abort or error is
+accepted, and none later. No search starts after it. Field writes already
+issued complete, so the output field can hold the entries of some of
 the CTUs that finished before the stop. Which ones is not specified.
 
 Picture and field layouts
@@ -438,7 +452,8 @@ listed below.
 Case                                           Outcome
 =============================================  ===================================================
 Read and write of one register in one cycle    The read returns the value before the write
-Event and W1C of one IRQ bit in one cycle      The bit stays set
+Event and W1C of one IRQ bit                   A W1C accepted no later than the cycle in which
+                                               the event sets the bit leaves it set
 Submit with two jobs queued                    Dropped, OVERFLOW set
 Submit in the frame-start cycle                Sees the queue level before the start
 Submit that fails the check with a full queue  CFG_ERR only
@@ -450,6 +465,7 @@ Abort during a drain or a pending trailer      Held until those trailers are sen
                                                flushes the jobs queued at the abort
 Abort, error and completion in one cycle       Abort beats error, error beats completion
 Submit during an abort or error drain          Stays queued and starts after the drain
+Submit in the cycle of an error response       Stays queued, and starts after the drain
 Submit after a held abort                      Stays queued and starts after the flushed
                                                trailers
 Abort and submit in one CTRL write             Abort acts first, so the new job stays queued
