@@ -131,8 +131,9 @@ release 1.0 of the block and of this map.
 Status and interrupt
 --------------------
 
-``STATUS`` has the meaning that it has in the integer engine. ``IRQ_STATUS``
-bits are sticky and are set by these events:
+``STATUS`` has the meaning that it has in the integer engine.
+``STATUS.DRAINING`` is also set while a job stops on a flushed input trailer.
+``IRQ_STATUS`` bits are sticky and are set by these events:
 
 ========  =====================================================================
 Bit       Set when
@@ -248,6 +249,10 @@ taken, dropped and counted in ``DROPPED``. A beat with the job's tag is
 checked. The remains of an abandoned integer job are thereby never refined by
 a later job, provided that software gives consecutive integer engine jobs
 different tags. That is a rule for software, and the engine cannot check it.
+
+``s_axis_tready`` can still be high in the cycle after an abort or read error
+is accepted. A beat taken then is counted in ``DROPPED`` if its tag differs,
+and has no other effect.
 
 Checks
 ------
@@ -451,23 +456,23 @@ The outcome wherever two requests meet on one register, queue or buffer is
 listed below. The cases that the integer engine's interface lists for its
 registers, queue, abort and read errors apply unchanged.
 
-=============================================  ===================================================
-Case                                           Outcome
-=============================================  ===================================================
-Abort and read error in one cycle              Abort wins, status aborted
-Abort and input failure in one cycle           Abort wins, status aborted
-Read error and input failure in one cycle      The read error is captured, status error
-Abort and flushed input trailer in one cycle   Abort wins, status aborted, queue flushed
-Read error and flushed input trailer           The read error wins, status error
-Input failure or read error during a drain     Ignored, the status stays
-Abort in the completion cycle                  The job ends done, jobs queued at the abort
-                                               are flushed
-Submit during a drain                          Stays queued and starts after the drain
-Input beat of another tag                      Taken, dropped and counted while a job runs
-Input beat while no job runs                   Not taken, waits at the source
-Output backpressure                            Refinement stalls; input fills to 128 records
-                                               and then stalls the integer engine
-=============================================  ===================================================
+============================================================================  ===================================================
+Case                                                                          Outcome
+============================================================================  ===================================================
+Abort and read error in one cycle                                             Abort wins, status aborted
+Abort and input failure in one cycle                                          Abort wins, status aborted
+Read error and input failure in one cycle                                     The read error is captured, status error
+Abort and flushed input trailer in one cycle                                  Abort wins, status aborted, queue flushed
+Read error and flushed input trailer in one cycle                             The read error wins, status error
+Input failure or read error during a drain, or after a flushed input trailer  Ignored, the status stays
+Abort in the completion cycle                                                 The job ends done, jobs queued at the abort
+                                                                              are flushed
+Submit during a drain                                                         Stays queued and starts after the drain
+Input beat of another tag                                                     Taken, dropped and counted while a job runs
+Input beat while no job runs                                                  Not taken, waits at the source
+Output backpressure                                                           Refinement stalls; input fills to 128 records
+                                                                              and then stalls the integer engine
+============================================================================  ===================================================
 
 Resets and Failures of Either Block
 ===================================
