@@ -96,8 +96,7 @@ The register port behaves as the integer engine's: address bits 1:0 are
 ignored, a write changes the bytes whose strobe is set, the write address and
 data can arrive in either order, every response is OKAY, unmapped addresses
 read as zero and ignore writes, and a read and a write accepted in one cycle
-are ordered read first. A hardware event that sets an ``IRQ_STATUS`` bit in the
-cycle of a write of 1 to clear it leaves the bit set.
+are ordered read first.
 
 Register map
 ------------
@@ -176,13 +175,17 @@ are sticky and are set by the events below.
 ========  =====================================================================
 Bit       Set when
 ========  =====================================================================
-DONE      A job ends done, when its summary's response is accepted
+DONE      A job ends done
 ERROR     A failed job ends, after its drain
 ABORTED   The drain that an abort started is over and its flushed jobs are
           recorded
 CFG_ERR   A submit fails the parameter check
 OVERFLOW  A submit finds the queue full
 ========  =====================================================================
+
+A write of 1 to clear a bit of ``IRQ_STATUS`` that is accepted no later than
+the cycle in which an event sets the bit leaves it set, and one accepted later
+clears it.
 
 ``irq`` is high while any bit of ``IRQ_STATUS`` AND ``IRQ_ENABLE`` is set.
 ``ERR_ADDR`` and ``ERR_INFO`` capture the first non-OKAY response of a job and
@@ -240,14 +243,24 @@ that its summary's OKAY response is accepted. It ends as done, error or
 aborted, and then the next queued job starts. Every accepted job ends exactly
 once and is recorded in ``LAST_JOB``.
 
+``DONE`` is set, and ``LAST_JOB`` and ``RESULT`` are written, three cycles
+after the summary's response is accepted. A write of 1 to clear ``DONE`` that
+is accepted up to three cycles after the response therefore leaves it set. The
+next frame also starts three cycles after the response, so a submit accepted
+up to three cycles after it still finds the queue level before the start.
+
 Abort
 -----
 
 Writing 1 to ``CTRL.ABORT`` while a job runs stops it. The engine issues no
-new read or write, sends the W beats of every write burst whose address it
-has sent, and waits for every read and write response of the job. It then
-ends the running job as aborted, records one flushed job for each job that
-was queued when the abort was accepted, in queue order, and sets ``ABORTED``.
+new read or write. An AR or AW can still be presented in the two cycles after
+the abort or error is accepted, and none later. The engine sends the W beats
+of every write burst whose address it has sent, waits for every read and
+write response of the job and for the searches and intra estimates under way,
+and then ends the running job as aborted. The ports do not show that cycle,
+and a submit accepted before it still finds the jobs to be flushed in the
+queue. The engine then records one flushed job for each job that was queued
+when the abort was accepted, in queue order, and sets ``ABORTED``.
 Jobs submitted after the abort was accepted stay queued, and the first of
 them starts without another submit once the flushed jobs are recorded. An
 abort while no job runs flushes the queued jobs in the same way and sets
@@ -273,7 +286,8 @@ A response other than OKAY on any read or write fails the running job. Data
 of a failing read is never used. Handling then follows the abort, with the
 running job ending as error and ``ERROR`` set instead of ``ABORTED``. The jobs
 flushed are those queued in the cycle that the error is accepted, and jobs
-submitted later stay queued. The failing address and source go to
+submitted later stay queued. A job whose submit is accepted in that cycle
+stays queued, as with an abort. The failing address and source go to
 ``ERR_ADDR`` and ``ERR_INFO``, and a later error in the same job is not
 captured. A failed job never writes its summary, except a job whose summary
 write itself fails.
@@ -543,6 +557,7 @@ Read or write error during a drain              Ignored, the status stays
 Abort during a drain                            Held until the drain ends, then flushes the jobs
                                                 queued at it
 Submit during a drain                           Stays queued and starts after the drain
+Submit in the cycle of an error response        Stays queued, and starts after the drain
 Write backpressure                              The search and the intra estimate stall, and no
                                                 entry is lost
 ==============================================  ====================================================
