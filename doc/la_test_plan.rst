@@ -348,7 +348,7 @@ Write traffic          Strobed bytes written against the write sets, each   equa
                        byte once
 =====================  ===================================================  ========
 
-make test-la measured 2,868 cycles per lowres CTU at 8 bits and 3,679 at 10
+make test-la measured 2,861 cycles per lowres CTU at 8 bits and 3,667 at 10
 bits, read traffic of 1.016 and 1.008, and write traffic equal to the write
 sets at both depths (la_perf_8, la_perf_10).
 
