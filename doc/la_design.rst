@@ -446,14 +446,16 @@ job's last map row (the last CTU, block row ((HL - 1) >> 3) mod 8) have been
 sent, and the ring is empty. ``done`` rises in the cycle after its OKAY
 response and holds until ``job_clear``.
 
-The first non-OKAY response pulses ``err_valid`` with the burst's address,
-the source of its kind and the response, and stops the writer as
-``job_stop`` does. A stopped writer chooses no new burst and issues no new
-tile read. An AW already presented stays until it is accepted, as AXI
-requires, and its W beats are sent, so the drain completes every burst whose
-``AWVALID`` was raised. The write rates measured in the unit
-bench, with every channel ready, a response latency of 100 cycles and a
-write limit of 32, are listed below.
+The first non-OKAY response pulses ``err_valid`` in the next cycle with the
+burst's address, the source of its kind and the response. It stops the writer
+as ``job_stop`` does from the cycle after the response is accepted, so a
+burst can still be chosen in the response's own cycle and in no later one.
+Later non-OKAY responses of the job are accepted and not reported. A stopped
+writer chooses no new burst and issues no new tile read. An AW already
+presented stays until it is accepted, as AXI requires, and its W beats are
+sent, so the drain completes every burst whose ``AWVALID`` was raised. The
+write rates measured in the unit bench, with every channel ready, a response
+latency of 100 cycles and a write limit of 32, are listed below.
 
 =========  ====================  ===============  ==================================
 Samples    Beats per cycle       Cycles per CTU   Make target (test)

@@ -102,7 +102,7 @@ unit_la_results       Search and intra results in any order and timing, the
                       independent computation, no CTU allocated while two are
                       held, the summary held until job_clear, job_stop with
                       an offer waiting and a reset in mid-job
-unit_la_write         Built, 26 rows, all pass (below)
+unit_la_write         Built, 31 rows, all pass (below)
 ====================  =========================================================
 
 Writer Unit Bench
@@ -124,8 +124,9 @@ outside the write sets, a byte written twice and a new address after a stop
 or an error. Expected bytes are computed in the bench from the slot contents
 and map beats that it supplies, with the formulas of the interface document,
 and a job that ends done must have written every byte of its sets. After a
-stop or an error each written byte must hold its final value, and the error
-report must name the failing burst's address, kind and response. The bound
+stop or an error each written byte must hold its final value, and a job
+with failed responses must give exactly one error report, which names the
+address, kind and response of the first burst that the model failed. The bound
 checker ``kme_la_write_sva`` adds the stable payloads, the fixed AW fields,
 the write limit counted from ``AWVALID``, W only after ``AWVALID``, wlast, the write sets by strobe, the summary
 after every response, done after the summary's OKAY response, one error per
@@ -149,6 +150,9 @@ la_write_slot_late        30 CTUs whose slots the other consumers release up to
                           3,000 cycles after the writer
 la_write_slverr_*         SLVERR on a lowres row, a map row and the summary,
                           and on a lowres row with limit 2 while an AW waits
+la_write_slverr_onward    SLVERR on the sixth map burst and every later burst
+                          at limit 8, so several failed responses of the job
+                          arrive in the drain
 la_write_stop_aw_wait*    job_stop while an AW is held waiting, limit 1 with W
                           backpressure, and limit 4
 la_write_stop_summary     job_stop after the summary's address, before its

@@ -178,6 +178,7 @@ module tb_la_write;
   int     other_max = 300;
   int     err_kind = KIND_NONE;
   int     err_index = 0;
+  bit     err_onward = 0;
   int     stop_mode = 0;
   int     stop_index = 0;
   int     stop_at = 0;
@@ -523,6 +524,8 @@ module tb_la_write;
   int                      b_total;
   bit                      err_expected;
   longint unsigned         err_addr_expected;
+  int                      err_kind_expected;
+  int                      b_fail_total;
   int                      err_kind_seen;
   longint                  err_cycle;
   longint                  stop_cycle;
@@ -555,6 +558,8 @@ module tb_la_write;
     b_total           = 0;
     err_expected      = 0;
     err_addr_expected = 0;
+    err_kind_expected = KIND_NONE;
+    b_fail_total      = 0;
     err_kind_seen     = KIND_NONE;
     err_cycle         = -1;
     stop_cycle        = -1;
@@ -648,6 +653,7 @@ module tb_la_write;
       if (m_axi_awvalid && m_axi_awready) begin
         int kind;
         longint unsigned a;
+        bit fail_burst;
         a = longint'(m_axi_awaddr);
         kind = kind_of(a);
         if (first_aw < 0) first_aw = cycle;
@@ -662,14 +668,17 @@ module tb_la_write;
           if (!rd_idle || !sum_valid)
             fail("summary address sent before reads ended or summary ready");
         end
+        // Failing bursts, and the first of them as the expected report
+        fail_burst = err_kind != KIND_NONE &&
+            ((err_kind == kind && kind_count[kind] == err_index) || (err_onward && err_expected));
         aw_addr_q.push_back(a);
         aw_len_q.push_back(int'(m_axi_awlen));
         aw_kind_q.push_back(kind);
-        aw_fail_q.push_back(
-            err_kind != KIND_NONE && err_kind == kind && kind_count[kind] == err_index);
-        if (err_kind != KIND_NONE && err_kind == kind && kind_count[kind] == err_index) begin
+        aw_fail_q.push_back(fail_burst);
+        if (fail_burst && !err_expected) begin
           err_expected      = 1;
           err_addr_expected = a;
+          err_kind_expected = kind;
         end
         kind_count[kind]++;
         aw_total++;
@@ -709,6 +718,7 @@ module tb_la_write;
         b_total++;
         last_b = cycle;
         if (b_fail_q[0]) begin
+          b_fail_total++;
           err_kind_seen = b_kind_q[0];
           if (err_cycle < 0) err_cycle = cycle;
           if (m_axi_awvalid) aw_waiting_at_err = 1;
@@ -776,9 +786,28 @@ module tb_la_write;
   // ---------------------------------------------------------------------------
   int err_reports;
 
+  function automatic logic [`KME_SRC_W-1:0] source_of(input int kind);
+    return kind == KIND_LOWRES ? `KME_LA_SRC_LOWRES :
+        kind == KIND_MAP ? `KME_LA_SRC_MAP : `KME_LA_SRC_SUMMARY;
+  endfunction
+
+  // Check the report in its own cycle, because err_addr and err_src are
+  // defined only while err_valid is high.
   always @(posedge clk) begin
-    if (job_clear) err_reports = 0;
-    else if (err_valid) err_reports++;
+    if (job_clear) begin
+      err_reports = 0;
+    end else if (err_valid) begin
+      if (err_reports == 0 && err_expected) begin
+        if (err_addr !== err_addr_expected)
+          fail($sformatf(
+               "reported address %h, first failing burst at %h", err_addr, err_addr_expected));
+        if (err_src !== source_of(err_kind_expected))
+          fail($sformatf(
+               "reported source %0d, first failing burst of kind %0d", err_src, err_kind_expected));
+      end
+      if (err_reports == 1) fail("second error report in one job");
+      err_reports++;
+    end
   end
 
   task automatic run_job(input bit with_condition);
@@ -890,12 +919,14 @@ module tb_la_write;
       if (err_addr !== err_addr_expected)
         fail($sformatf("error address %h, expected %h", err_addr, err_addr_expected));
       if (err_resp !== 2'(SLVERR)) fail($sformatf("error response %0d", err_resp));
-      if (err_src !== (err_kind == KIND_LOWRES ? `KME_LA_SRC_LOWRES :
-                       err_kind == KIND_MAP ? `KME_LA_SRC_MAP : `KME_LA_SRC_SUMMARY))
-        fail($sformatf("error source %0d for kind %0d", err_src, err_kind));
+      if (err_src !== source_of(err_kind_expected))
+        fail($sformatf("error source %0d for kind %0d", err_src, err_kind_expected));
       if (done) fail("done after an error");
-      if (summary_sent && err_kind != KIND_SUMMARY) fail("summary written by a failed job");
+      if (summary_sent && err_kind_expected != KIND_SUMMARY)
+        fail("summary written by a failed job");
       if (need_aw_wait && !aw_waiting_at_err) fail("no address was waiting when the error came");
+      if (err_onward && b_fail_total < 2)
+        fail($sformatf("%0d failing responses, the row needs two or more", b_fail_total));
     end else begin
       if (err_reports != 0) fail("error reported with no failed response");
       if (!stopped && !done) fail("job ended without done");
@@ -907,6 +938,13 @@ module tb_la_write;
         "job %0d: %0dx%0d %0d-bit, limit %0d, %0d CTUs, %0d bursts, %0d beats, %0d tile reads, %0d cycles, %s",
         job, wl, hl, ten_bit ? 10 : 8, limit, ctus, aw_total, w_beats, reads, cycle - job_start,
         stopped ? (err_expected ? "failed" : "stopped") : "done");
+    if (err_expected)
+      $display(
+          "job %0d: %0d failing responses, the first for the burst at %h",
+          job,
+          b_fail_total,
+          err_addr_expected
+      );
     if (rate && !stopped) begin
       real beats_per_cycle;
       beats_per_cycle = real'(w_beats) / real'(last_b - first_aw + 1);
@@ -947,6 +985,7 @@ module tb_la_write;
     rate = $test$plusargs("rate");
     need_aw_wait = $test$plusargs("need_aw_wait");
     aw_after_w = $test$plusargs("aw_after_w");
+    err_onward = $test$plusargs("err_onward");
 
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
