@@ -128,8 +128,23 @@ withdraw            A beat withdrawn without a handshake has no effect, with the
                     and while the input is closed after the job's trailer
 queue, submit       Queue full and every submit rule
 random_init         The engine started from a random two-state image
+hold                One 64x64 job while the sink holds ``m_axis_tready`` low
+                    for its first 6,000 cycles (frac_sink_hold_6000), or the
+                    memory holds every R beat for its first 270,000 cycles
+                    (frac_mem_hold_open), with no wait limit asserted
+errlat              A read error whose R handshake falls in a planned cycle t,
+                    with every other R beat held, against a record with the
+                    wrong BLOCK at t (read error captured, code 0), a flushed
+                    input trailer at t (status error, queued job flushed), an
+                    abort accepted at t+1 (status error, abort held), a submit
+                    accepted at t (the job runs after the drain) or no event
+                    (frac_errlat_ready)
 perf, quality       The targets of the Measured Figures section
 ==================  ==========================================================
+
+In every row the bench checks that ``s_axis_tready`` is low from the second
+cycle after a failed R handshake until the stream takes the running job's
+trailer.
 
 The bench also checks in every cycle after reset that the decision fields of
 both lanes are known, lane 1 in jobs with one reference included, and counts

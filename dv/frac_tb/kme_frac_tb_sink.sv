@@ -22,9 +22,12 @@ interface kme_frac_tb_sink (
   longint             accepted  = 0;
   bit                 stalled   = 0;
   bit [128:0]         held      = 0;
+  longint             hold_cycles = 0;
+  longint             released  = 0;
 
   initial begin
     void'($value$plusargs("ready_pct=%d", ready_pct));
+    void'($value$plusargs("ready_hold=%d", hold_cycles));
     tready = 0;
   end
 
@@ -32,13 +35,16 @@ interface kme_frac_tb_sink (
     sb = scoreboard;
   endfunction
 
-  // Reset with the engine: ready in the first cycle after reset
+  // Reset with the engine: ready in the first cycle after reset. With
+  // +ready_hold=N, ready stays low for the first N cycles after the first
+  // reset instead.
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
       stalled = 0;
-      tready <= !pause;
+      tready <= !pause && released >= hold_cycles;
     end else begin
+      released++;
       if ($isunknown(tvalid))
         fail("output tvalid unknown");
       if (stalled && (!tvalid || {tlast, tdata} !== held))
@@ -52,7 +58,7 @@ interface kme_frac_tb_sink (
       end
       stalled = tvalid && !tready;
       held    = {tlast, tdata};
-      tready <= !pause && $urandom_range(99) < ready_pct;
+      tready <= !pause && released >= hold_cycles && $urandom_range(99) < ready_pct;
     end
   end
 

@@ -30,6 +30,10 @@ interface kme_frac_tb_source (
   int                 burst_gap   = 0;
   int                 burst_count = 0;
   int                 pause       = 0;
+  longint             place_at    = -1;
+  bit [128:0]         place_beat  = 0;
+  bit                 placing     = 0;
+  longint             place_taken = -1;
 
   initial begin
     void'($value$plusargs("gap_pct=%d", gap_pct));
@@ -48,7 +52,9 @@ interface kme_frac_tb_source (
   // gap is drawn only between beats. Poison replaces the beat on offer while
   // it is set and is then withdrawn without a handshake, as a reset of the
   // integer engine would. With burst_beats set, the source pauses for
-  // burst_gap cycles after each run of that many beats.
+  // burst_gap cycles after each run of that many beats. A placed beat is
+  // offered from the cycle place_at on, ahead of the queue, and place_taken
+  // gives the edge of its handshake.
   always @(posedge clk) begin
     bit offered;
 
@@ -58,6 +64,8 @@ interface kme_frac_tb_source (
     if (offered && tready === 1) begin
       if (poison_on)
         fail($sformatf("withdrawn beat %h was taken", poison[127:0]));
+      if (placing) place_taken = cycle;
+      placing = 0;
       taken++;
       sb.on_input(tdata, tlast);
       void'(queue.pop_front());
@@ -72,6 +80,12 @@ interface kme_frac_tb_source (
     if (poison_on) begin
       tvalid <= 1;
       {tlast, tdata} <= poison;
+    end else if (cycle == place_at) begin
+      if (offered) fail("a beat was on offer when the placed beat was due");
+      queue.push_front(place_beat);
+      placing = 1;
+      tvalid <= 1;
+      {tlast, tdata} <= place_beat;
     end else if (offered && !hold && queue.size() != 0 && {tlast, tdata} === queue[0]) begin
       tvalid <= 1;
     end else if (hold || pause > 0 || queue.size() == 0 || $urandom_range(99) < gap_pct) begin

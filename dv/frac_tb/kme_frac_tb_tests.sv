@@ -28,6 +28,12 @@ package kme_frac_tb_tests_pkg;
     int                        next_tag  = 'h5A31;
     bit                        loopback;
 
+    // Edges of the last failed R handshake and of the last CTRL address and
+    // write data handshakes, counted by the testbench top
+    longint                    error_edge   = -1;
+    longint                    ctrl_aw_edge = -1;
+    longint                    w_edge       = -1;
+
     function new(virtual kme_tb_ctl ctl_in, virtual kme_tb_axil axil_in,
                  virtual kme_frac_tb_source src_in, virtual kme_frac_tb_sink sink_in);
       ctl    = ctl_in;
@@ -921,6 +927,135 @@ package kme_frac_tb_tests_pkg;
       check_end("job after the read error");
     endtask
 
+    // A read error whose R handshake falls in a planned cycle t, with one
+    // event placed against it: a record with the wrong BLOCK at t (input), a
+    // flushed input trailer at t (flush), an abort accepted at t+1 (abort), a
+    // submit accepted at t (submit), or nothing, so that the input stays open
+    // (ready). Every R beat is held until the failing one is released alone,
+    // so the R and input ports are ready in cycle t.
+    task test_errlat();
+      string       event_name = "ready";
+      kme_frac_job job;
+      kme_frac_job queued;
+      int          taken = 4;
+      int          irq_extra = 0;
+      longint      plan;
+
+      void'($value$plusargs("errlat=%s", event_name));
+      job = new_job({"errlat_", event_name}, 128, 64, 1, 0, 0);
+      use_synth(job, KME_FRAC_SYN_NOISE, 44, 45);
+      job.feed       = FEED_RANDOM;
+      job.allowed    = ALLOW_ERROR;
+      job.read_error = 1;
+      prepare(job);
+      queued = new_job({"errlat_", event_name, "_queued"}, 64, 64, 1, 0, 0);
+      use_synth(queued, KME_FRAC_SYN_GRADIENT, 46, 47);
+      queued.feed = FEED_RANDOM;
+      prepare(queued);
+
+      memory.arm_read_error(1, -1, 0);
+      memory.r_hold = 1;
+      write_job(job);
+      submit(job);
+      for (int i = 0; i < taken; i++) src.queue.push_back(job.beats[i]);
+      if (event_name == "flush") begin
+        queued.allowed        = ALLOW_FLUSHED;
+        queued.flush_expected = 1;
+        write_job(queued);
+        submit(queued);
+      end
+      if (event_name == "submit") write_job(queued);
+      while (!memory.slverr_sent || src.queue.size() != 0 || src.tvalid === 1) tick();
+      tick(50);
+
+      // The failing beat is shown in cycle plan, so its handshake and the
+      // placed beat's are at edge plan + 1
+      @(negedge ctl.clk);
+      if (src.tready !== 1 || src.tvalid !== 0)
+        fail($sformatf(
+             "input not open and idle before the planned cycle: tready %b tvalid %b",
+             src.tready,
+             src.tvalid
+             ));
+      plan = ctl.cycle + 2;
+      memory.slverr_release = plan;
+      case (event_name)
+        "input": begin
+          src.place_beat = record_beat(
+              job.in_tag,
+              (job.block + 1) % 4,
+              job.walk_x[taken],
+              job.walk_y[taken],
+              0,
+              0,
+              0,
+              0,
+              0,
+              0
+          );
+          src.place_at = plan;
+        end
+        "flush": begin
+          src.place_beat = trailer_beat(job.in_tag, ST_FLUSHED, taken);
+          src.place_at   = plan;
+        end
+        "submit": begin
+          tick(2);
+          sb.add(queued, cycle());
+          reg_write(`KME_REG_CTRL, 1 << `KME_CTRL_SUBMIT, 0);
+          feed(queued);
+        end
+        "abort": begin
+          tick(3);
+          abort(0);
+          irq_extra = IRQ_ABORTED;
+        end
+        "ready": ;
+        default: fail($sformatf("unknown errlat event '%s'", event_name));
+      endcase
+
+      while (error_edge < 0) tick();
+      tick(4);
+      memory.r_hold = 0;
+      if (error_edge != plan + 1)
+        fail($sformatf("the failing R beat was taken at edge %0d, planned %0d", error_edge, plan + 1
+             ));
+      if ((event_name == "input" || event_name == "flush") && src.place_taken != plan + 1)
+        fail($sformatf(
+             "the placed beat was taken at edge %0d, planned %0d", src.place_taken, plan + 1));
+      if (event_name == "submit" && (ctrl_aw_edge != plan + 1 || w_edge != plan + 1))
+        fail($sformatf(
+             "submit accepted at edges %0d and %0d, planned %0d", ctrl_aw_edge, w_edge, plan + 1));
+      if (event_name == "abort" && (ctrl_aw_edge != plan + 2 || w_edge != plan + 2))
+        fail($sformatf(
+             "abort accepted at edges %0d and %0d, planned %0d", ctrl_aw_edge, w_edge, plan + 2));
+      note($sformatf(
+           "read error of source %0d at %h taken at edge %0d with event %s",
+           memory.slverr_area,
+           memory.slverr_addr,
+           error_edge,
+           event_name
+           ));
+
+      wait_jobs();
+      check_error(job.name, memory.slverr_area, 2, 0, memory.slverr_addr, job.tag);
+      if (event_name == "submit" && queued.status != ST_DONE)
+        fail("the job submitted with the read error did not run after the drain");
+      check_end({"read error with event ", event_name}, irq_extra);
+    endtask
+
+    // One small job while the sink holds m_axis_tready low (+ready_hold) or
+    // the memory holds every R beat (+r_hold) from the start
+    task test_hold();
+      kme_frac_job job = new_job("hold", 64, 64, 1, 0, 0);
+
+      use_synth(job, KME_FRAC_SYN_NOISE, 52, 53);
+      job.feed = FEED_RANDOM;
+      prepare(job);
+      run_job(job);
+      check_end("held stream");
+    endtask
+
     // Abort in mid-traffic with two jobs queued
     task test_abort();
       kme_frac_job job = new_job("abort", 352, 288, 1, 1, 0);
@@ -1350,6 +1485,8 @@ package kme_frac_tb_tests_pkg;
         "submit":   test_submit();
         "perf":     test_perf();
         "quality":  test_quality();
+        "errlat":   test_errlat();
+        "hold":     test_hold();
         default:    fail($sformatf("unknown test '%s'", test_name));
       endcase
       note($sformatf("%0d trailers, %0d records, %0d input beats taken", sb.trailers, sb.records,

@@ -125,6 +125,37 @@ module tb_frac_top;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Handshakes of the error and control tests
+  // ---------------------------------------------------------------------------
+  // Each edge is counted as the interfaces count it, so the tests can compare
+  // these with the cycles they planned. After a read error is accepted the
+  // input may take a beat in the next cycle at most, and s_axis_tready stays
+  // low from then until the stream takes the running job's trailer.
+  longint edge_count = 0;
+  longint ready_low_from = -1;
+
+  always @(posedge clk) begin
+    edge_count++;
+    if (!rst_n) begin
+      ready_low_from = -1;
+    end else begin
+      if (ready_low_from >= 0 && edge_count >= ready_low_from && src.tready === 1)
+        fail($sformatf(
+             "s_axis_tready high %0d cycles after a read error was accepted",
+             edge_count - ready_low_from + 2
+             ));
+      if (mem.rvalid === 1 && mem.rready === 1 && mem.rresp !== `KME_RESP_OKAY) begin
+        tests.error_edge = edge_count;
+        if (ready_low_from < 0) ready_low_from = edge_count + 2;
+      end
+      if (sink.tvalid === 1 && sink.tready === 1 && sink.tlast === 1) ready_low_from = -1;
+      if (axil.awvalid === 1 && axil.awready === 1 && axil.awaddr[11:2] == `KME_REG_CTRL >> 2)
+        tests.ctrl_aw_edge = edge_count;
+      if (axil.wvalid === 1 && axil.wready === 1) tests.w_edge = edge_count;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Watchdogs and outputs in reset
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin

@@ -191,6 +191,27 @@ interface kme_tb_axi_mem (
     int ready_ids[$];
     int id;
 
+    // R beats wait while held, except the failing beat in its release cycle,
+    // which is shown alone whatever its latency
+    if (store.slverr_release == cycle) begin
+      for (int i = 0; i < 32; i++)
+      if (busy[i] && next_beat[i] == error_beat[i]) ready_ids.push_back(i);
+      if (ready_ids.size() == 0)
+        fail($sformatf("no failing R beat to release in cycle %0d", cycle));
+      id       = ready_ids[0];
+      shown_id = id;
+      rvalid <= 1;
+      rid    <= 5'(id);
+      rdata  <= store.beat(start[id] + 32 * next_beat[id]);
+      rresp  <= 2'b10;
+      rlast  <= next_beat[id] == length[id] - 1;
+      return;
+    end
+    if (store.r_hold || cycle < store.r_hold_until) begin
+      rvalid <= 0;
+      return;
+    end
+
     for (int i = 0; i < 32; i++)
       if (busy[i] && due[i] <= cycle) ready_ids.push_back(i);
     if (ready_ids.size() == 0 || $urandom_range(99) >= store.rvalid_pct) begin

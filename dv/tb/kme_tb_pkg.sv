@@ -411,6 +411,9 @@ package kme_tb_pkg;
     int                      wslverr_write                          = 0;
     int                      read_limit                             = 32;
     bit                      error_all                              = 0;
+    bit                      r_hold                                 = 0;
+    longint                  r_hold_until                           = 0;
+    longint                  slverr_release                         = -1;
 
     longint unsigned         read_bytes                             = 0;
     longint unsigned         bursts                                 = 0;
@@ -447,6 +450,7 @@ package kme_tb_pkg;
       void'($value$plusargs("wlat_max=%d", wlat_max));
       void'($value$plusargs("slverr_burst=%d", slverr_burst));
       void'($value$plusargs("slverr_beat=%d", slverr_beat));
+      void'($value$plusargs("r_hold=%d", r_hold_until));
       if ($value$plusargs("slverr_source=%s", text))
         slverr_source = text == "cur" ? int'(`KME_SRC_CUR) :
                         text == "ref" ? int'(`KME_SRC_REF0) :
