@@ -458,27 +458,31 @@ the checker asserts for each.
 ===========  ========================================================  =================
 Stall        Condition                                                 Asserted limit
 ===========  ========================================================  =================
-Output       ``m_axis_tvalid`` is high and ``m_axis_tready`` low       4,096 in a row
+Output       ``m_axis_tvalid`` is high and ``m_axis_tready`` low       None
 Read grant   A slot waits for a window or current buffer port          4,096 in a row
-CTU open     A block waits at the intake and no CTU is open            262,144 in a row
-Output room  A block waits at the intake for output room               Output's limit
+CTU open     A block waits at the intake and no CTU is open            None
+Output room  A block waits at the intake for output room               None
 ===========  ========================================================  =================
 
-The output room returns as records leave, so its stalls end with those of the
-output. A CTU opens once the fetch engine has loaded its current slot and
-window stripes, which depends on the memory's latency, hence the larger limit.
-The bound holds for stalls of any length, and the limits turn it into a bound
-in cycles. The record input reads its FIFO memory ahead of writes, so a block
+The bound holds for stalls of any length. The output sink may hold
+``m_axis_tready`` low for as long as it likes, and a CTU opens only once the
+fetch engine has loaded its current slot and window stripes, which takes as
+long as the memory takes to answer. Neither wait is limited, so the checker
+counts them and reports the longest of each run. The output room returns as
+records leave, so its stalls end with those of the output. A read grant waits
+only while the port's own write queue is more than half full, and that queue
+drains in every cycle without a granted read, so its limit is a property of
+the design. The record input reads its FIFO memory ahead of writes, so a block
 whose records are all in the FIFO reaches the block register within 3 cycles
 (see Record Input Structure), and an input transfer never holds it back.
 
 The checker ``rtl/sva/kme_frac_bound_sva.sv`` is bound to ``kme_frac_top`` in
 the top-level and system benches. It asserts the bound for every block, the
-three limits and the contracts that the proof below assumes, so a run that
+read grant limit and the contracts that the proof below assumes, so a run that
 breaks an assumption fails. The bound is not checked while ``job_stop`` is
 high, because the sequencer then takes no new block and the blocks left in the
-FIFO never leave. The checker's log line gives the blocks checked and the
-least slack of the run.
+FIFO never leave. The checker's log line gives the blocks checked, the least
+slack, and the longest output and CTU open waits of the run.
 
 Proof of the bound
 ------------------

@@ -30,11 +30,11 @@ module kme_frac_bound_sva (
 );
 
   // ---------------------------------------------------------------------------
-  // Limits of the environment assumptions
+  // Limit of the read grant wait
   // ---------------------------------------------------------------------------
-  localparam int OUT_WAIT_MAX = 4096;
+  // The output sink and the memory can hold their streams for any time, so
+  // the output and CTU open waits are counted as stalls and never limited.
   localparam int GRANT_WAIT_MAX = 4096;
-  localparam int OPEN_WAIT_MAX = 262144;
 
   // Per-block issue period and the latency of a block on its own
   localparam int PERIOD_ONE = 14;
@@ -82,6 +82,8 @@ module kme_frac_bound_sva (
   int out_wait;
   int grant_wait;
   int open_wait;
+  int out_wait_most = 0;
+  int open_wait_most = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -96,20 +98,16 @@ module kme_frac_bound_sva (
       out_wait   <= out_stall ? out_wait + 1 : 0;
       grant_wait <= grant_stall ? grant_wait + 1 : 0;
       open_wait  <= open_stall ? open_wait + 1 : 0;
+      if (out_wait > out_wait_most) out_wait_most <= out_wait;
+      if (open_wait > open_wait_most) open_wait_most <= open_wait;
     end
   end
 
-  a_out_wait :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) out_wait < OUT_WAIT_MAX)
-  else $error("output stream held a beat for %0d cycles", OUT_WAIT_MAX);
-
+  // The window and current buffer ports wait only on their own write queues,
+  // which drain whenever no read is granted
   a_grant_wait :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) grant_wait < GRANT_WAIT_MAX)
   else $error("a read port withheld its grant for %0d cycles", GRANT_WAIT_MAX);
-
-  a_open_wait :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) open_wait < OPEN_WAIT_MAX)
-  else $error("a block waited %0d cycles for its CTU to open", OPEN_WAIT_MAX);
 
   // ---------------------------------------------------------------------------
   // Contracts that the bound's proof assumes
@@ -235,7 +233,13 @@ module kme_frac_bound_sva (
   end
 
   final
-    $display("completion bound: %0d blocks checked, least slack %0d cycles", checked, least_slack);
+    $display(
+        "completion bound: %0d blocks checked, least slack %0d cycles, longest output wait %0d, longest CTU open wait %0d",
+        checked,
+        least_slack,
+        out_wait_most,
+        open_wait_most
+    );
 
   a_block_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !past_rst_n) !late_reg)
