@@ -16,10 +16,19 @@ module tb_top;
 
   always #1.5 clk = ~clk;
 
-  kme_tb_ctl     ctl  (.clk(clk));
-  kme_tb_axil    axil (.clk(clk), .rst_n(rst_n));
-  kme_tb_axi_mem mem  (.clk(clk), .rst_n(rst_n));
-  kme_tb_stream  sink (.clk(clk), .rst_n(rst_n));
+  kme_tb_ctl ctl (.clk(clk));
+  kme_tb_axil axil (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  kme_tb_axi_mem mem (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  kme_tb_stream sink (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   kme_tb_cover cover_points (
       .clk  (clk),
@@ -36,12 +45,12 @@ module tb_top;
   // Test
   // ---------------------------------------------------------------------------
   kme_tb_tests tests;
-  longint      max_cycles   = 20_000_000;
+  longint      max_cycles = 20_000_000;
   longint      stall_cycles = 400_000;
-  longint      progress     = 0;
-  longint      beats_seen   = 0;
-  longint      bursts_seen  = 0;
-  bit          rst_q        = 0;
+  longint      progress = 0;
+  longint      beats_seen = 0;
+  longint      bursts_seen = 0;
+  bit          rst_q = 0;
 
   initial begin
     void'($value$plusargs("max_cycles=%d", max_cycles));
@@ -67,11 +76,14 @@ module tb_top;
       progress = ctl.cycle;
     beats_seen  = sink.accepted;
     bursts_seen = tests.memory.bursts + tests.memory.writes;
-    if (ctl.cycle > max_cycles)
-      fail($sformatf("watchdog: %0d cycles", max_cycles));
+    if (ctl.cycle > max_cycles) fail($sformatf("watchdog: %0d cycles", max_cycles));
     if (ctl.cycle - progress > stall_cycles)
-      fail($sformatf("watchdog: %s made no progress in %0d cycles (%0d records received)",
-                     job.name, stall_cycles, job.received));
+      fail($sformatf(
+           "watchdog: %s made no progress in %0d cycles (%0d records received)",
+           job.name,
+           stall_cycles,
+           job.received
+           ));
 
     // Every valid and ready output is low in a cycle where rst_n is low and
     // was already sampled low at the edge before
@@ -79,13 +91,25 @@ module tb_top;
         (axil.awready !== 0 || axil.wready !== 0 || axil.bvalid !== 0 || axil.arready !== 0 ||
          axil.rvalid !== 0 || mem.arvalid !== 0 || mem.rready !== 0 || mem.awvalid !== 0 ||
          mem.wvalid !== 0 || mem.bready !== 0 || sink.tvalid !== 0 || irq !== 0))
-      fail($sformatf({"outputs in reset: awready %b wready %b bvalid %b arready %b rvalid %b ",
-                      "arvalid %b rready %b awvalid %b wvalid %b bready %b tvalid %b irq %b"},
-                     axil.awready, axil.wready, axil.bvalid, axil.arready, axil.rvalid,
-                     mem.arvalid, mem.rready, mem.awvalid, mem.wvalid, mem.bready, sink.tvalid,
-                     irq));
-    if (rst_q && $isunknown(irq))
-      fail("irq unknown");
+      fail($sformatf(
+           {
+             "outputs in reset: awready %b wready %b bvalid %b arready %b rvalid %b ",
+             "arvalid %b rready %b awvalid %b wvalid %b bready %b tvalid %b irq %b"
+           },
+           axil.awready,
+           axil.wready,
+           axil.bvalid,
+           axil.arready,
+           axil.rvalid,
+           mem.arvalid,
+           mem.rready,
+           mem.awvalid,
+           mem.wvalid,
+           mem.bready,
+           sink.tvalid,
+           irq
+           ));
+    if (rst_q && $isunknown(irq)) fail("irq unknown");
     rst_q = rst_n;
   end
 
@@ -97,12 +121,12 @@ module tb_top;
   // Probes the predictor unit inside the design. Each query transfer is
   // answered exactly KME_PRED_LAT cycles later, and the scoreboard checks the
   // co-located vector of the answer against the field in memory.
-  longint     probe_cycle  = 0;
-  bit         probe_armed  = 0;
-  longint     query_cycle[$];
-  int         query_x[$];
-  int         query_y[$];
-  int         query_ref[$];
+  longint probe_cycle = 0;
+  bit     probe_armed = 0;
+  longint query_cycle     [$];
+  int     query_x         [$];
+  int     query_y         [$];
+  int     query_ref       [$];
 
   always @(posedge clk) begin
     probe_cycle++;
@@ -114,11 +138,14 @@ module tb_top;
       query_ref.delete();
     end else if (probe_armed) begin
       if (dut.u_pred.a_valid === 1) begin
-        if (query_cycle.size() == 0)
-          fail("predictor answer with no query");
+        if (query_cycle.size() == 0) fail("predictor answer with no query");
         if (probe_cycle - query_cycle[0] != `KME_PRED_LAT)
-          fail($sformatf("predictor answer %0d cycles after the query of block (%0d,%0d)",
-                         probe_cycle - query_cycle[0], query_x[0], query_y[0]));
+          fail($sformatf(
+               "predictor answer %0d cycles after the query of block (%0d,%0d)",
+               probe_cycle - query_cycle[0],
+               query_x[0],
+               query_y[0]
+               ));
         tests.sb.check_coloc(query_x[0], query_y[0], query_ref[0], dut.u_pred.a_avail,
                              dut.u_pred.a_coloc_x, dut.u_pred.a_coloc_y);
         void'(query_cycle.pop_front());
@@ -127,8 +154,12 @@ module tb_top;
         void'(query_ref.pop_front());
       end
       if (query_cycle.size() != 0 && probe_cycle - query_cycle[0] > `KME_PRED_LAT)
-        fail($sformatf("no predictor answer %0d cycles after the query of block (%0d,%0d)",
-                       `KME_PRED_LAT, query_x[0], query_y[0]));
+        fail($sformatf(
+             "no predictor answer %0d cycles after the query of block (%0d,%0d)",
+             `KME_PRED_LAT,
+             query_x[0],
+             query_y[0]
+             ));
       if (dut.u_pred.q_valid === 1 && dut.u_pred.q_ready === 1) begin
         query_cycle.push_back(probe_cycle);
         query_x.push_back(int'(dut.u_pred.q_block_x));
