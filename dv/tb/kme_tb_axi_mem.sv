@@ -208,9 +208,24 @@ interface kme_tb_axi_mem (
   function automatic void show_beat();
     int ready_ids[$];
     int id;
+    int held;
 
-    for (int i = 0; i < 32; i++) if (busy[i] && due[i] <= cycle) ready_ids.push_back(i);
-    if (ready_ids.size() == 0 || $urandom_range(99) >= store.rvalid_pct) begin
+    held = -1;
+    for (int i = 0; i < 32; i++)
+    if (busy[i] && due[i] <= cycle) begin
+      if (store.hold_read && next_beat[i] == error_beat[i]) held = i;
+      else ready_ids.push_back(i);
+    end
+
+    // Held failing beat, shown alone once released
+    if (held >= 0) begin
+      store.read_waiting = 1;
+      if (store.release_read) ready_ids = '{held};
+    end
+
+    if (ready_ids.size() == 0 || (!store.release_read && $urandom_range(
+            99
+        ) >= store.rvalid_pct)) begin
       rvalid <= 0;
       return;
     end
@@ -299,9 +314,17 @@ interface kme_tb_axi_mem (
   endfunction
 
   function automatic void show_response();
-    if (b_queue.size() == 0 || b_queue[0].due > cycle || $urandom_range(
-            99
-        ) >= store.bvalid_pct) begin
+    if (b_queue.size() == 0 || b_queue[0].due > cycle) begin
+      bvalid <= 0;
+      return;
+    end
+    if (store.hold_write && b_queue[0].resp != 2'b00) begin
+      store.write_waiting = 1;
+      if (!store.release_write) begin
+        bvalid <= 0;
+        return;
+      end
+    end else if ($urandom_range(99) >= store.bvalid_pct) begin
       bvalid <= 0;
       return;
     end
@@ -374,7 +397,11 @@ interface kme_tb_axi_mem (
 
       if (rvalid) begin
         if (rready) begin
-          if (next_beat[shown_id] == error_beat[shown_id]) store.slverr_cycle = cycle;
+          if (next_beat[shown_id] == error_beat[shown_id]) begin
+            store.slverr_cycle = cycle;
+            store.hold_read    = 0;
+            store.release_read = 0;
+          end
           if (rresp != 2'b00) store.error_beats++;
           next_beat[shown_id]++;
           if (next_beat[shown_id] == length[shown_id]) begin
@@ -412,6 +439,11 @@ interface kme_tb_axi_mem (
       // Write response, in order
       if (bvalid) begin
         if (bready) begin
+          if (bresp != 2'b00 && store.wslverr_cycle == 0) begin
+            store.wslverr_cycle = cycle;
+            store.hold_write    = 0;
+            store.release_write = 0;
+          end
           void'(b_queue.pop_front());
           b_wait = 0;
           show_response();

@@ -41,6 +41,8 @@ interface kme_tb_axil (
   bit                            b_stalled = 0;
   bit                            r_stalled = 0;
   bit     [                33:0] r_held = 0;
+  longint                        aw_taken = -1;
+  longint                        w_taken = -1;
 
   initial begin
     awvalid = 0;
@@ -72,6 +74,8 @@ interface kme_tb_axil (
       if (b_stalled && !bvalid) fail("AXI4-Lite bvalid dropped before bready");
       if (r_stalled && (!rvalid || {rresp, rdata} !== r_held))
         fail("AXI4-Lite read response changed before rready");
+      if (awvalid && awready) aw_taken = cycle;
+      if (wvalid && wready) w_taken = cycle;
       b_stalled = bvalid && !bready;
       r_stalled = rvalid && !rready;
       r_held    = {rresp, rdata};

@@ -19,6 +19,8 @@ package kme_tb_env_pkg;
     longint             aw_cycle    = 0;
     longint             w_cycle     = 0;
     longint             ar_cycle    = 0;
+    bit                 w_waiting   = 0;
+    bit                 w_release   = 0;
 
     function new(virtual kme_tb_axil vif_in);
       vif = vif_in;
@@ -65,23 +67,49 @@ package kme_tb_env_pkg;
         end
       join
 
-      if (!dropped) begin
-        vif.wait_b = 1;
-        vif.bready <= pick_ready(gap);
-        forever begin
-          @(posedge vif.clk);
-          if (!vif.rst_n) begin
-            dropped = 1;
-            break;
-          end
-          if (vif.bvalid === 1 && vif.bready) break;
-          vif.bready <= pick_ready(gap);
+      if (!dropped) take_response(addr, gap);
+      write_cycle = vif.cycle;
+      write_busy  = 0;
+    endtask
+
+    task take_response(input logic [11:0] addr, input int gap);
+      vif.wait_b = 1;
+      vif.bready <= pick_ready(gap);
+      forever begin
+        @(posedge vif.clk);
+        if (!vif.rst_n) break;
+        if (vif.bvalid === 1 && vif.bready) begin
+          if (vif.bresp !== 2'b00)
+            fail($sformatf("AXI4-Lite write of %h: bresp %b", addr, vif.bresp));
+          break;
         end
-        vif.bready <= 0;
-        vif.wait_b <= 0;
-        if (!dropped && vif.bresp !== 2'b00)
-          fail($sformatf("AXI4-Lite write of %h: bresp %b", addr, vif.bresp));
+        vif.bready <= pick_ready(gap);
       end
+      vif.bready <= 0;
+      vif.wait_b <= 0;
+    endtask
+
+    // The address is taken first and the data is held back until w_release,
+    // which the test sets at a falling edge, so the W handshake and with it
+    // the acceptance of the write fall on the next rising edge
+    task write_held(input logic [11:0] addr, input logic [31:0] data);
+      while (write_busy) @(posedge vif.clk);
+      write_busy = 1;
+      w_release  = 0;
+      vif.awaddr  <= addr;
+      vif.awprot  <= 3'($urandom);
+      vif.wdata   <= data;
+      vif.wstrb   <= 4'hF;
+      vif.awvalid <= 1;
+      do @(posedge vif.clk); while (vif.rst_n && vif.awready !== 1);
+      vif.awvalid <= 0;
+      w_waiting = 1;
+      while (!w_release) @(negedge vif.clk);
+      w_waiting = 0;
+      vif.wvalid <= 1;
+      do @(posedge vif.clk); while (vif.rst_n && vif.wready !== 1);
+      vif.wvalid <= 0;
+      if (vif.rst_n) take_response(addr, 0);
       write_cycle = vif.cycle;
       write_busy  = 0;
     endtask

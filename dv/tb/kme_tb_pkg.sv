@@ -429,6 +429,19 @@ package kme_tb_pkg;
     longint unsigned         wslverr_addr                           = 0;
     longint                  quiet_cycle                            = -1;
     int                      writes_open                            = 0;
+    longint                  wslverr_cycle                          = 0;
+
+    // Held failures, each kept back once due until the test releases it.
+    // Other R beats go on meanwhile. A released beat or response is shown
+    // next without the random valid gaps, so a release at a falling edge
+    // gives the handshake on the second rising edge after it, unless an
+    // earlier R beat is still stalled or the design holds its ready low.
+    bit                      hold_read                              = 0;
+    bit                      hold_write                             = 0;
+    bit                      release_read                           = 0;
+    bit                      release_write                          = 0;
+    bit                      read_waiting                           = 0;
+    bit                      write_waiting                          = 0;
 
     // Field beats touched by the running job, and each read beat as the
     // memory held it when its read was accepted
@@ -454,19 +467,26 @@ package kme_tb_pkg;
                         text == "frd" ? int'(`KME_SRC_FIELD_RD) : -1;
     endfunction
 
-    function void arm_read_error(int burst, int source, int beat = 0);
+    function void arm_read_error(int burst, int source, int beat = 0, bit hold = 0);
       slverr_burst  = burst;
       slverr_source = source;
       slverr_beat   = beat;
       slverr_count  = 0;
       slverr_sent   = 0;
       slverr_cycle  = 0;
+      hold_read     = hold;
+      release_read  = 0;
+      read_waiting  = 0;
     endfunction
 
-    function void arm_write_error(int write);
+    function void arm_write_error(int write, bit hold = 0);
       wslverr_write = write;
       wslverr_count = 0;
       wslverr_sent  = 0;
+      wslverr_cycle = 0;
+      hold_write    = hold;
+      release_write = 0;
+      write_waiting = 0;
     endfunction
 
     // Bytes past column W-1 in the last beat of a row hold noise, so a design
