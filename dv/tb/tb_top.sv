@@ -114,6 +114,77 @@ module tb_top;
   end
 
   // ---------------------------------------------------------------------------
+  // No new AR or AW after a stop
+  // ---------------------------------------------------------------------------
+  // A stop is an abort accepted on CTRL, or an R beat or B response other
+  // than OKAY, while a job is pending. From two cycles after it until the
+  // next trailer no AR or AW may be raised. One raised earlier may wait for
+  // its handshake.
+  longint        stop_edge = 0;
+  longint        stop_cycle = -1;
+  bit            aw_lite = 0;
+  bit            w_lite = 0;
+  logic   [11:0] aw_lite_addr;
+  logic   [31:0] w_lite_data;
+  logic   [ 3:0] w_lite_strb;
+  bit            ar_open = 0;
+  bit            aw_open = 0;
+
+  always @(posedge clk) begin
+    bit abort_taken;
+
+    abort_taken = 0;
+    stop_edge++;
+    if (!rst_n) begin
+      stop_cycle = -1;
+      aw_lite    = 0;
+      w_lite     = 0;
+      ar_open    = 0;
+      aw_open    = 0;
+    end else begin
+      if (axil.awvalid === 1 && axil.awready === 1) begin
+        aw_lite      = 1;
+        aw_lite_addr = axil.awaddr;
+      end
+      if (axil.wvalid === 1 && axil.wready === 1) begin
+        w_lite      = 1;
+        w_lite_data = axil.wdata;
+        w_lite_strb = axil.wstrb;
+      end
+      if (aw_lite && w_lite) begin
+        abort_taken = aw_lite_addr[11:2] == `KME_REG_CTRL >> 2 && w_lite_strb[0] &&
+                      w_lite_data[`KME_CTRL_ABORT];
+        aw_lite = 0;
+        w_lite = 0;
+      end
+
+      if (stop_cycle < 0 && tests.sb.running() != null &&
+          (abort_taken || (mem.rvalid === 1 && mem.rready === 1 && mem.rresp != 2'b00) ||
+           (mem.bvalid === 1 && mem.bready === 1 && mem.bresp != 2'b00)))
+        stop_cycle = stop_edge;
+      if (stop_cycle >= 0 && stop_edge > stop_cycle + 2) begin
+        if (mem.arvalid === 1 && !ar_open)
+          fail($sformatf(
+               "AR at %h raised %0d cycles after the stop at cycle %0d",
+               mem.araddr,
+               stop_edge - stop_cycle,
+               stop_cycle
+               ));
+        if (mem.awvalid === 1 && !aw_open)
+          fail($sformatf(
+               "AW at %h raised %0d cycles after the stop at cycle %0d",
+               mem.awaddr,
+               stop_edge - stop_cycle,
+               stop_cycle
+               ));
+      end
+      ar_open = mem.arvalid === 1 && mem.arready !== 1;
+      aw_open = mem.awvalid === 1 && mem.awready !== 1;
+      if (sink.tvalid === 1 && sink.tready === 1 && sink.tlast === 1) stop_cycle = -1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Predictor answers
   // ---------------------------------------------------------------------------
   // The gate-level netlist has no predictor unit to probe
