@@ -189,6 +189,16 @@ shadow                     Every parameter register and the cost table
 stop_phase                 Aborts while a field write is open and SLVERR
                            while records wait on a stalled stream, with one
                            and two references
+stop_abort                 A failed read, or a failed field write, of a job
+                           with one queued and an abort accepted from one
+                           cycle before to two cycles after it. The failure
+                           is held back in memory and released so that each
+                           cycle is met exactly.
+stop_submit                A submit accepted one cycle before, in and one
+                           cycle after the cycle of a failed read, and a
+                           submit with an abort in one CTRL write
+stop_read_write            A failed field read and a failed field write in
+                           one cycle and one cycle apart
 largest                    One 4096x2304 job on synthetic pictures, run by
                            ``make test-long``
 =========================  ==================================================

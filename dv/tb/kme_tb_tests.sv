@@ -2597,6 +2597,263 @@ package kme_tb_tests_pkg;
     endtask
 
     // -------------------------------------------------------------------------
+    // Stops placed to the cycle
+    // -------------------------------------------------------------------------
+    task wait_due(string what, bit read, bit write);
+      for (int k = 0; k < 200000; k++) begin
+        if ((!read || memory.read_waiting) && (!write || memory.write_waiting)) return;
+        tick();
+      end
+      fail($sformatf("%s: the held failure never came due", what));
+    endtask
+
+    task wait_failed(string what, bit read, bit write);
+      for (int k = 0; k < 5000; k++) begin
+        if ((!read || memory.slverr_cycle != 0) && (!write || memory.wslverr_cycle != 0)) return;
+        tick();
+      end
+      fail($sformatf("%s: the released failure was never taken", what));
+    endtask
+
+    function longint failed_cycle(bit read);
+      return read ? memory.slverr_cycle : memory.wslverr_cycle;
+    endfunction
+
+    // Releases one held failure and has a CTRL write accepted 'delay' cycles
+    // after its handshake. For a delay of 1 or more the W beat waits until
+    // the handshake is seen, so a late rready cannot shift the pair. The
+    // cycles reached are checked, so a missed placement fails the test.
+    task place_stop(string what, bit read, int ctrl, int delay);
+      longint failed_at;
+      longint accepted_at;
+
+      wait_due(what, read, !read);
+      fork
+        axil.write_held(`KME_REG_CTRL, ctrl);
+      join_none
+      while (!axil.w_waiting) @(negedge ctl.clk);
+
+      @(negedge ctl.clk);
+      memory.release_read  = read;
+      memory.release_write = !read;
+      if (delay >= 0) @(negedge ctl.clk);
+      while (delay > 0 && failed_cycle(read) == 0) @(negedge ctl.clk);
+      repeat (delay > 1 ? delay - 1 : 0) @(negedge ctl.clk);
+      axil.w_release = 1;
+      while (axil.write_busy) tick();
+      wait_failed(what, read, !read);
+
+      failed_at   = failed_cycle(read);
+      accepted_at = axil.vif.aw_taken > axil.vif.w_taken ? axil.vif.aw_taken : axil.vif.w_taken;
+      if (accepted_at - failed_at != delay)
+        fail($sformatf("%s: CTRL write accepted at cycle %0d, failure taken at %0d", what,
+                       accepted_at, failed_at));
+      note($sformatf("%s: failure taken at cycle %0d, CTRL %0d accepted at %0d", what, failed_at,
+                     ctrl, accepted_at));
+    endtask
+
+    // Releases a held field read and a held field write so that the R
+    // handshake falls 'offset' cycles after the B handshake
+    task place_pair(string what, int offset);
+      wait_due(what, 1, 1);
+      @(negedge ctl.clk);
+      memory.release_read  = offset <= 0;
+      memory.release_write = offset >= 0;
+      repeat (abs_int(offset)) @(negedge ctl.clk);
+      if (offset > 0) memory.release_read = 1;
+      if (offset < 0) memory.release_write = 1;
+      wait_failed(what, 1, 1);
+      if (memory.slverr_cycle - memory.wslverr_cycle != offset)
+        fail($sformatf("%s: R failure taken at cycle %0d, B failure at %0d", what,
+                       memory.slverr_cycle, memory.wslverr_cycle));
+      note($sformatf("%s: R failure taken at cycle %0d, B failure at %0d", what,
+                     memory.slverr_cycle, memory.wslverr_cycle));
+    endtask
+
+    task expect_error_regs(string what, longint unsigned address, int source, kme_tb_job job);
+      reg_expect(`KME_REG_ERR_ADDR_LO, address[31:0], {what, ": ERR_ADDR_LO"});
+      reg_expect(`KME_REG_ERR_ADDR_HI, 32'(address[39:32]), {what, ": ERR_ADDR_HI"});
+      reg_expect(`KME_REG_ERR_INFO, (job.tag & 'hFFFF) << 16 | 2 << 4 | source,
+                 {what, ": ERR_INFO"});
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Failure and abort in adjacent cycles
+    // -------------------------------------------------------------------------
+    // A failed read (or with +stop_source=write a failed field write) of a
+    // running job with one job queued, and an abort accepted from one cycle
+    // before to two cycles after it. An abort that comes first or in the
+    // same cycle wins. A later one is held behind the error drain, which
+    // flushes the queued job, and then sets ABORTED with nothing to flush.
+    task test_stop_abort();
+      kme_tb_job base;
+      kme_tb_job small_base;
+      kme_tb_job clean;
+      string     source_name = "read";
+      bit        write;
+      int        delays[4]   = '{-1, 0, 1, 2};
+
+      void'($value$plusargs("stop_source=%s", source_name));
+      write = source_name == "write";
+      base = new_job("stop_abort", 200, 136);
+      use_synth(base, KME_SYN_NOISE, 2701, 2702);
+      if (write) use_features(base, two_ref, 1, 0, 1);
+      small_base = new_job("stop_abort_queued", 64, 64);
+      use_synth(small_base, KME_SYN_GRADIENT, 6, 21);
+      prepare(base);
+      prepare(small_base);
+
+      foreach (delays[i]) begin
+        int          delay = delays[i];
+        string       what  = $sformatf("%s failure, abort %0d cycles after it", source_name, delay);
+        kme_tb_job   job   = clone_job(base, $sformatf("stop_abort_%s_%0d", source_name, i));
+        kme_tb_job   queued = clone_job(small_base, $sformatf("stop_abort_queued_%0d", i));
+        logic [31:0] kept[3];
+
+        reg_read(`KME_REG_ERR_ADDR_LO, kept[0]);
+        reg_read(`KME_REG_ERR_ADDR_HI, kept[1]);
+        reg_read(`KME_REG_ERR_INFO, kept[2]);
+        job.allowed    = delay > 0 ? ALLOW_ERROR : ALLOW_ABORTED;
+        queued.allowed = ALLOW_FLUSHED;
+        if (write) memory.arm_write_error(2 + i, 1);
+        else memory.arm_read_error(30 + 11 * i, -1, 0, 1);
+        write_job(job, 0, 1);
+        submit(job);
+        write_job(queued, 0, 1);
+        submit(queued);
+        place_stop(what, !write, 1 << `KME_CTRL_ABORT, delay);
+        wait_jobs();
+        memory.slverr_burst  = 0;
+        memory.wslverr_write = 0;
+        check_end(what, IRQ_ABORTED);
+
+        // The error is captured when it wins. An error in the abort drain
+        // is not, and for the same cycle the interface gives no rule.
+        if (delay > 0)
+          expect_error_regs(what, write ? memory.wslverr_addr : memory.slverr_addr,
+                            write ? int'(`KME_SRC_FIELD_WR) : memory.slverr_area, job);
+        if (delay < 0) begin
+          reg_expect(`KME_REG_ERR_ADDR_LO, kept[0], {what, ": ERR_ADDR_LO kept"});
+          reg_expect(`KME_REG_ERR_ADDR_HI, kept[1], {what, ": ERR_ADDR_HI kept"});
+          reg_expect(`KME_REG_ERR_INFO, kept[2], {what, ": ERR_INFO kept"});
+        end
+        note($sformatf("%s: %s with %0d of %0d records, queued job %s", what,
+                       status_name(job.status), job.count, job.records.size(),
+                       status_name(queued.status)));
+      end
+
+      clean = clone_job(base, "stop_abort_clean");
+      run_checked(clean, "clean job after the placed stops");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Submit in the cycle of a failed read
+    // -------------------------------------------------------------------------
+    // The error owns the job queued in its cycle. A submit accepted one
+    // cycle earlier is queued by then and flushed, and one accepted in the
+    // same cycle or later stays queued and runs after the drain, as a
+    // submit does that comes with an abort in one CTRL write.
+    task test_stop_submit();
+      kme_tb_job base;
+      kme_tb_job small_base;
+      kme_tb_job job;
+      kme_tb_job queued;
+      kme_tb_job fresh;
+      kme_tb_job clean;
+      int        delays[3] = '{-1, 0, 1};
+
+      base = new_job("stop_submit", 200, 136);
+      use_synth(base, KME_SYN_NOISE, 2801, 2802);
+      small_base = new_job("stop_submit_small", 64, 64);
+      use_synth(small_base, KME_SYN_GRADIENT, 8, 23);
+      prepare(base);
+      prepare(small_base);
+
+      // Abort and submit in one CTRL write
+      job    = clone_job(base, "stop_submit_aborted");
+      queued = clone_job(small_base, "stop_submit_aborted_queued");
+      fresh  = clone_job(small_base, "stop_submit_with_abort");
+      job.allowed    = ALLOW_ABORTED;
+      queued.allowed = ALLOW_FLUSHED;
+      write_job(job, 0, 1);
+      submit(job);
+      write_job(queued, 0, 1);
+      submit(queued);
+      write_job(fresh, 0, 1);
+      wait_records(job, 4);
+      sb.add(fresh, cycle());
+      reg_write(`KME_REG_CTRL, 1 << `KME_CTRL_ABORT | 1 << `KME_CTRL_SUBMIT);
+      check_end("submit with an abort", IRQ_ABORTED);
+      if (fresh.status != ST_DONE)
+        fail($sformatf("submit with an abort: the new job ended %s", status_name(fresh.status)));
+
+      foreach (delays[i]) begin
+        int    delay = delays[i];
+        string what  = $sformatf("submit %0d cycles after a failed read", delay);
+
+        job    = clone_job(base, $sformatf("stop_submit_failing_%0d", i));
+        queued = clone_job(small_base, $sformatf("stop_submit_queued_%0d", i));
+        fresh  = clone_job(small_base, $sformatf("stop_submit_fresh_%0d", i));
+        job.allowed    = ALLOW_ERROR;
+        queued.allowed = ALLOW_FLUSHED;
+        fresh.allowed  = delay < 0 ? ALLOW_FLUSHED : ALLOW_DONE;
+        memory.arm_read_error(25 + 9 * i, -1, 0, 1);
+        write_job(job, 0, 1);
+        submit(job);
+        write_job(queued, 0, 1);
+        submit(queued);
+        write_job(fresh, 0, 1);
+        sb.add(fresh, cycle());
+        place_stop(what, 1, 1 << `KME_CTRL_SUBMIT, delay);
+        wait_jobs();
+        memory.slverr_burst = 0;
+        check_end(what);
+        expect_error_regs(what, memory.slverr_addr, memory.slverr_area, job);
+        note($sformatf("%s: the new job ended %s", what, status_name(fresh.status)));
+      end
+
+      clean = clone_job(base, "stop_submit_clean");
+      run_checked(clean, "clean job after the placed submits");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Failed field read and failed field write in adjacent cycles
+    // -------------------------------------------------------------------------
+    // The first failure is captured, and of two in one cycle the read
+    task test_stop_read_write();
+      kme_tb_job base;
+      kme_tb_job clean;
+      int        offsets[3] = '{-1, 0, 1};
+
+      base = new_job("stop_read_write", 200, 136);
+      use_synth(base, KME_SYN_NOISE, 2901, 2902);
+      use_features(base, two_ref, 1, 1, 1);
+      prepare(base);
+
+      foreach (offsets[i]) begin
+        int        offset = offsets[i];
+        string     what   = $sformatf("field read failing %0d cycles after a field write", offset);
+        kme_tb_job job    = clone_job(base, $sformatf("stop_read_write_%0d", i));
+
+        job.allowed = ALLOW_ERROR;
+        memory.arm_read_error(9, int'(`KME_SRC_FIELD_RD), 0, 1);
+        memory.arm_write_error(1, 1);
+        write_job(job, 0, 1);
+        submit(job);
+        place_pair(what, offset);
+        wait_jobs();
+        memory.slverr_burst  = 0;
+        memory.wslverr_write = 0;
+        check_end(what);
+        if (offset > 0) expect_error_regs(what, memory.wslverr_addr, int'(`KME_SRC_FIELD_WR), job);
+        else expect_error_regs(what, memory.slverr_addr, int'(`KME_SRC_FIELD_RD), job);
+      end
+
+      clean = clone_job(base, "stop_read_write_clean");
+      run_checked(clean, "clean job after the field failures");
+    endtask
+
+    // -------------------------------------------------------------------------
     // Main
     // -------------------------------------------------------------------------
     task run();
@@ -2657,6 +2914,9 @@ package kme_tb_tests_pkg;
         "shadow":       test_shadow();
         "largest":      test_largest();
         "stop_phase":   test_stop_phase();
+        "stop_abort":   test_stop_abort();
+        "stop_submit":  test_stop_submit();
+        "stop_read_write": test_stop_read_write();
         default:        fail($sformatf("unknown test '%s'", test_name));
       endcase
 
