@@ -119,7 +119,9 @@ module tb_top;
   // A stop is an abort accepted on CTRL, or an R beat or B response other
   // than OKAY, while a job is pending. From two cycles after it until the
   // next trailer no AR or AW may be raised. One raised earlier may wait for
-  // its handshake.
+  // its handshake. The job of a submit in the same CTRL write as the abort
+  // is already pending in the scoreboard and is not stopped, so such an
+  // abort counts only with another job pending.
   longint        stop_edge = 0;
   longint        stop_cycle = -1;
   bit            aw_lite = 0;
@@ -153,7 +155,8 @@ module tb_top;
       end
       if (aw_lite && w_lite) begin
         abort_taken = aw_lite_addr[11:2] == `KME_REG_CTRL >> 2 && w_lite_strb[0] &&
-                      w_lite_data[`KME_CTRL_ABORT];
+                      w_lite_data[`KME_CTRL_ABORT] &&
+                      tests.sb.pending.size() > (w_lite_data[`KME_CTRL_SUBMIT] ? 1 : 0);
         aw_lite = 0;
         w_lite = 0;
       end
