@@ -51,8 +51,9 @@ Fetch engine      Sizes 64x64 to 4096 wide, partial CTUs, windows 8 to 64,
                   read limits 1 to 32, two references, 8 and 10 bits with
                   non-zero upper container bits, co-located reads, field
                   writes under AW and W backpressure, backpressure, SLVERR on
-                  each stream and on field reads and writes, stop with field
-                  traffic, stripe rate at 3840x256 with latency 100 to 300,
+                  each stream and on field reads and writes, reported one
+                  cycle after the response, stop with field traffic, stripe
+                  rate at 3840x256 with latency 100 to 300,
                   one and two references and SLVERR without the field path
                   (``FIELD`` = 0, file list ``files_no_field.f``)
 Window memory     Random reads at every alignment against a ring model, word

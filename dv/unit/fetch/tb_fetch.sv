@@ -407,20 +407,24 @@ module tb_fetch;
   // Monitors
   // ---------------------------------------------------------------------------
   // After an error or a stop no new read may start and nothing may land
-  bit          halted;
-  bit          ar_held_at_halt;
-  int          ar_after_halt;
-  bit          wr_held_at_halt;
-  int          wr_after_halt;
-  bit          aw_held_at_halt;
-  int          aw_after_halt;
-  logic        wr_fire;
-  logic        wr_pending;
-  int          err_pulses;
-  logic [39:0] err_addr_seen;
-  logic [ 2:0] err_src_seen;
-  logic [ 1:0] err_resp_seen;
+  bit            halted;
+  bit            ar_held_at_halt;
+  int            ar_after_halt;
+  bit            wr_held_at_halt;
+  int            wr_after_halt;
+  bit            aw_held_at_halt;
+  int            aw_after_halt;
+  logic          wr_fire;
+  logic          wr_pending;
+  int            err_pulses;
+  logic   [39:0] err_addr_seen;
+  logic   [ 2:0] err_src_seen;
+  logic   [ 1:0] err_resp_seen;
+  longint        failed_at;
 
+  // The first failure of a job reaches job control one cycle after its R or
+  // B handshake, the latency of an abort from CTRL. Any other latency lets
+  // an abort in the neighboring cycle win over the error or lose to it.
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n && !job_clear) begin
@@ -429,7 +433,13 @@ module tb_fetch;
         err_addr_seen = err_addr;
         err_src_seen  = err_src;
         err_resp_seen = err_resp;
+        if (err_pulses == 1 && cycle != failed_at + 1)
+          fail($sformatf(
+               "err_valid at cycle %0d, the failing response was taken at %0d", cycle, failed_at));
       end
+      if (failed_at < 0 &&
+          ((rvalid && rready && rresp != 2'b00) || (bvalid && bready && bresp != 2'b00)))
+        failed_at = cycle;
       wr_fire = (win_wr_valid[0] && win_wr_ready[0]) || (win_wr_valid[1] && win_wr_ready[1]) ||
                 (cb_wr_valid && cb_wr_ready);
       wr_pending = win_wr_valid[0] || win_wr_valid[1] || cb_wr_valid;
@@ -513,6 +523,7 @@ module tb_fetch;
     aw_held_at_halt = 0;
     aw_after_halt   = 0;
     err_pulses      = 0;
+    failed_at       = -1;
     u_mem.clear_stats();
     u_mem.err_read   = (inject && err_read >= 0) ? err_read : -1;
     u_mem.allow_skip = inject && (err_read >= 0 || stop_at >= 0);
