@@ -51,8 +51,9 @@ Fetch engine      Sizes 64x64 to 4096 wide, partial CTUs, windows 8 to 64,
                   read limits 1 to 32, two references, 8 and 10 bits with
                   non-zero upper container bits, co-located reads, field
                   writes under AW and W backpressure, backpressure, SLVERR on
-                  each stream and on field reads and writes, stop with field
-                  traffic, stripe rate at 3840x256 with latency 100 to 300,
+                  each stream and on field reads and writes, reported one
+                  cycle after the response, stop with field traffic, stripe
+                  rate at 3840x256 with latency 100 to 300,
                   one and two references and SLVERR without the field path
                   (``FIELD`` = 0, file list ``files_no_field.f``)
 Window memory     Random reads at every alignment against a ring model, word
@@ -189,6 +190,16 @@ shadow                     Every parameter register and the cost table
 stop_phase                 Aborts while a field write is open and SLVERR
                            while records wait on a stalled stream, with one
                            and two references
+stop_abort                 A failed read, or a failed field write, of a job
+                           with one queued and an abort accepted from one
+                           cycle before to two cycles after it. The failure
+                           is held back in memory and released so that each
+                           cycle is met exactly.
+stop_submit                A submit accepted one cycle before, in and one
+                           cycle after the cycle of a failed read, and a
+                           submit with an abort in one CTRL write
+stop_read_write            A failed field read and a failed field write in
+                           one cycle and one cycle apart
 largest                    One 4096x2304 job on synthetic pictures, run by
                            ``make test-long``
 =========================  ==================================================
