@@ -460,6 +460,7 @@ Submit that fails the check with a full queue  CFG_ERR only
 Abort in the completion cycle of a job         The job ends done, jobs queued at the abort
                                                are flushed
 Abort and error in one cycle                   Abort wins, status aborted
+Read error and write error in one cycle        Status error, the read error is captured
 Error during an abort drain                    Ignored, the status stays aborted
 Abort during a drain or a pending trailer      Held until those trailers are sent, then
                                                flushes the jobs queued at the abort
