@@ -45,6 +45,16 @@ export DIE_AREA      = 0 0 580 580
 export CORE_AREA     = 5 5 575 575
 export PLACE_DENSITY = 0.55
 
+# The integer engine's hold repair adds about 35,000 buffers, and on the
+# 580 um die its global routing overflowed in a channel between window
+# macros and the top edge. Its die is therefore larger and its macros keep
+# wider halos.
+ifeq ($(KME_DESIGN),kme_top)
+export DIE_AREA         = 0 0 620 620
+export CORE_AREA        = 5 5 615 615
+export MACRO_PLACE_HALO = 4 4
+endif
+
 # -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------
