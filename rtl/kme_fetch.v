@@ -558,8 +558,10 @@ module kme_fetch #(
     end else begin
       err_flag_reg     <= err_flag_reg || err_any;
       wr_err_valid_reg <= wr_bad_valid;
-      wr_err_addr_reg  <= wr_bad_addr;
-      wr_err_resp_reg  <= wr_bad_resp;
+      if (wr_bad_valid) begin
+        wr_err_addr_reg <= wr_bad_addr;
+        wr_err_resp_reg <= wr_bad_resp;
+      end
     end
   end
 
