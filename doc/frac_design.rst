@@ -578,7 +578,9 @@ the netlist of ``make synth-frac``. It uses the settings of ``syn/config.mk``
 and the constraints of ``syn/kme.sdc`` and ``syn/kme_reset.sdc``, which the
 integer engine's ``make pnr`` uses too. The make variable ``KME_DESIGN``
 selects the top level. Setup is timed at the slow corner (WC) and hold at the
-fast corner (BC), and every port has its own minimum and maximum delay.
+fast corner (BC), and every port has its own minimum and maximum delay. Every
+input but the clock is driven by a BUFx2 cell of the library and every output
+drives 2 fF. The clock uncertainty is 50 ps for setup and 20 ps for hold.
 
 The floorplan and the repair settings are listed below.
 
@@ -592,31 +594,32 @@ Hold margin before routing    20 ps, after clock tree synthesis and after global
 Hold margin after routing     5 ps, on extracted wires
 ============================  ==============================================================
 
-The die is the integer engine's, because the macros (about 152,000 um2 with
-their halos) and the cells (about 71,000 um2 before buffering) take about the
-same area as there. Hold repair after clock tree synthesis added 115,512
-buffers for 57,430 ends that missed the margin, and the repair after global
-routing added 10,448 more for 1,964 ends.
+The macros take about 152,000 um2 with their halos and the cells about
+71,000 um2 before buffering. Hold repair after clock tree synthesis added
+13,232 buffers for 5,008 ends that missed the margin, and the repair after
+global routing added 10,062 more for 1,357 ends.
 
 The figures of the routed layout are listed below. Each was measured by
-``make pnr-frac`` and is printed by ``syn/layout_summary.py``.
+``make pnr-frac`` and is printed by ``syn/layout_summary.py``. The router's
+rule violations are counted by a check of the final database, after the
+repair on the routed wires has routed its changes.
 
 ============================================  ==============  ============================
 Figure                                        Target          Measured
 ============================================  ==============  ============================
-Setup slack, slow corner, routed              0 ps or more    +319.6 ps, TNS 0
-Hold slack, fast corner, routed               0 ps or more    +13.6 ps, TNS 0
-Setup slack at the fast, hold at the slow     0 ps or more    +1134.1 ps, +81.5 ps
+Setup slack, slow corner, routed              0 ps or more    +463.9 ps, TNS 0
+Hold slack, fast corner, routed               0 ps or more    +17.5 ps, TNS 0
+Setup slack at the fast, hold at the slow     0 ps or more    +1176.7 ps, +57.5 ps
 Router DRC violations, unrouted nets          0               0, 0
-Cells (without fill, decap, tap), registers                   733,533, 62,114
-Cell area, utilization outside the macros                     89,285 um2, 0.447
-Stage time, peak memory                                       86.5 minutes, 9.5 GB
+Cells (without fill, decap, tap), registers                   629,441, 62,069
+Cell area, utilization outside the macros                     80,976 um2, 0.405
+Stage time, peak memory                                       55.9 minutes, 8.8 GB
 ============================================  ==============  ============================
 
-Four of the five worst setup paths run from the stream input
-(``s_axis_tdata``) to the record input's error code and ready registers, the
-fifth ends at the register port's write data, and the interpolator's paths are
-not among them. Global routing ended
-with 1,981 tracks above capacity on 1,955 gcell edges, which detailed routing
-cleared. The stage time was taken on four threads of a machine shared with
-other runs.
+The five worst setup paths end at the record input's ready register, the
+register port's write data and the fetch engine's beat registers, all behind
+input ports, and the interpolator's paths are not among them. The five worst
+hold paths end at job control's parameter registers and the lanes' current
+sample pipeline. Global routing ended with 952 tracks above capacity on 951
+gcell edges, which detailed routing cleared. The stage time was taken on four
+threads of a machine shared with other runs.
