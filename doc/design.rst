@@ -1228,18 +1228,55 @@ Layout
 
 ``make pnr`` lays out ``kme_top`` whole in the OpenROAD flow, from the netlist
 of ``make synth``, with the settings of ``syn/config.mk`` and the constraints
-of ``syn/kme.sdc`` and ``syn/kme_reset.sdc``. The die is 580 by 580 um with the
-core 5 um inside each edge. Its 86 macros (80 fakeram7_64x256,
-4 fakeram7_128x64 and 2 fakeram7_256x32) take about 127,000 um2, and placement
-aims at a density of 0.55.
+of ``syn/kme.sdc`` and ``syn/kme_reset.sdc``. Setup is timed at the slow
+corner (WC) and hold at the fast corner (BC), and every port has its own
+minimum and maximum delay. Every input but the clock is driven by a BUFx2 cell
+of the library and every output drives 2 fF. The clock uncertainty is 50 ps
+for setup and 20 ps for hold.
 
-Hold at the fast corner sets the amount of repair. The clock uncertainty of
-50 ps applies to hold as well as to setup, and the registers behind the input
-ports see the whole insertion delay of the clock tree against an input delay
-of 60 ps. After clock tree synthesis about 60,000 ends miss the hold margin of
-20 ps, and the repair stops at its limit of a fifth of the cells (129,754
-buffers) with the register port's address, data and strobe registers still
-about 330 ps short. The repair after global routing and the one on the routed
-wires then have to close the rest. With these settings the layout was run
-to global routing and not further, on the RTL before the search unit's
-arbitration change, so it has no routed figures yet.
+The floorplan and the repair settings are listed below.
+
+============================  ==============================================================
+Setting                       Value
+============================  ==============================================================
+Die                           620 x 620 um, core 5 um inside each edge
+Macros                        80 fakeram7_64x256, 4 fakeram7_128x64 and 2 fakeram7_256x32,
+                              126,600 um2, 4 um halo
+Placement density             0.55
+Hold margin before routing    20 ps, after clock tree synthesis and after global routing
+Hold margin after routing     5 ps, on extracted wires
+============================  ==============================================================
+
+Hold at the fast corner sets the amount of repair. The registers behind the
+input ports see the whole insertion delay of the clock tree against an input
+delay of 60 ps, so the register port's address registers start about 550 ps
+short. Hold repair after clock tree synthesis added 33,198 buffers for 7,479
+ends that missed the margin, and the repair after global routing added 1,594
+more for 1,562 ends. On the refinement engine's 580 um die the same repair
+left global routing about 21,000 tracks over capacity in a channel between
+window macros and the top edge, and the flow stopped there. The larger die
+and halos remove that channel. Global routing on the 620 um die ended with
+1,697 tracks above capacity on 1,670 gcell edges, which detailed routing
+cleared.
+
+The figures of the routed layout are listed below. Each was measured by
+``make pnr`` and is printed by ``syn/layout_summary.py``. The router's rule
+violations are counted by a check of the final database, after the repair on
+the routed wires has routed its changes.
+
+============================================  ==============  ============================
+Figure                                        Target          Measured
+============================================  ==============  ============================
+Setup slack, slow corner, routed              0 ps or more    +326.8 ps, TNS 0
+Hold slack, fast corner, routed               0 ps or more    +17.6 ps, TNS 0
+Setup slack at the fast, hold at the slow     0 ps or more    +1125.9 ps, +41.4 ps
+Router DRC violations, unrouted nets          0               0, 0
+Cells (without fill, decap, tap), registers                   659,041, 88,856
+Cell area, utilization outside the macros                     85,322 um2, 0.348
+Stage time, peak memory                                       67.8 minutes, 10.1 GB
+============================================  ==============  ============================
+
+The five worst setup paths end at the register port's write data registers,
+behind the ``s_axil_wdata`` inputs. The five worst hold paths end in the
+search issue stage's current tile pipeline. The stage time was taken on four
+threads of a machine shared with other runs.

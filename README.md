@@ -195,7 +195,8 @@ co-located path). `VERSION` reads 0x00000001, release 0.1.
   every CTU and picture edge, one block row of all four modes a cycle.
 - Cost map with the best choice (reference 0, reference 1, intra on ties),
   40-bit sums and the intra-best count in the summary and in `RESULT`.
-- Writes in INCR bursts inside 4 KB pages, W only after its AW, a write limit,
+- Writes in INCR bursts inside 4 KB pages, W beats sent once AWVALID is raised
+  without waiting for AWREADY, a write limit,
   the summary after every earlier response, errors and abort with a full
   drain, and a two-deep job queue with shadowed registers.
 
@@ -259,11 +260,8 @@ The layout settings and constraints are in syn/. ffmpeg makes the test inputs
 ## Measured results
 
 The figures below were measured in this tree. Each names the make target that
-produced it. The integer engine's layout (make pnr) was last completed on
-release 1.0, and its two attempts on the present RTL were stopped in global
-routing (see known issues). Its synthesis, equivalence and netlist figures
-were measured on the present RTL, after the lookahead engine's changes to the
-shared units, which leave the integer engine's synthesized netlist unchanged. The throughput conditions are those of
+produced it. The layout, equivalence and netlist figures of both engines
+were measured on the present RTL. The throughput conditions are those of
 the requirements: 3840x256, two references, RX 64, RY 32, CAP 16, spatial and
 co-located predictors on, read latency uniform from 100 to 300 cycles and the
 stream always ready, averaged over CTU rows 1 and 2. The targets hold at 8 and
@@ -287,21 +285,22 @@ at 10 bits.
 | SAD array use, four contexts, 16x16 and 8x8 | | 63 %, 68 % | make test (search_util, search_b8_util) |
 | Longest wait of a grant, in cycles with its ports ready: neighborhood read, window point, reuse point, stream point, current tile, report | | 7, 7, 3, 64, 3, 3 cycles, asserted in every run | make test (search issue checker) |
 | Search completion bound, from dispatch to report, in cycles with every read port ready | | 66 + 78 x CAP for 8x8 and 16x16, 351 + 534 x CAP for 32x32 and 64x64, proved | make formal (search_bound) |
-| Line coverage of the shipped RTL, two exclusions | 90 % | 100.0 % (405 of 405 points) | make coverage |
-| Branch coverage of the shipped RTL, two exclusions | 90 % | 99.8 % (904 of 906 points, the two others reached by the search unit list in make coverage-full) | make coverage |
+| Line coverage of the shipped RTL, two exclusions | 90 % | 100.0 % (403 of 403 points) | make coverage |
+| Branch coverage of the shipped RTL, two exclusions | 90 % | 99.8 % (910 of 912 points, the two others reached by the search unit list in make coverage-full) | make coverage |
 | Functional cover points of the top-level list | every bin hit or waived | 102 bins, 99 hit, 3 waived with reasons | make coverage |
 | Formal proofs: ring hazard rule, no search context lost or duplicated, search completion bound | proved | all three proved by k-induction at full size, each planted fault found | make formal |
-| Mutant table of the integer engine, rows 1 to 96 | at most 2 waived, no survivor | 74 killed, 8 proved equivalent, 2 waived (49, 78), 12 retired, no survivor | make mutants, make mutants-proofs |
-| Setup slack at 333 MHz, slow corner, routed (release 1.0) | 0 ps or more | +294 ps, TNS 0 | make pnr |
-| Hold slack at the fast corner, routed (release 1.0) | 0 ps or more | -0.6 ps on one endpoint (missed, see known issues) | make pnr |
-| Router DRC violations, unrouted nets (release 1.0) | 0 | 0, 0 | make pnr |
-| Layout (release 1.0) | | 580 x 580 um die, 86 macros, 771,436 cells (without fill, decap and tap), 88,748 registers, 0.481 utilization outside the macros | make pnr |
-| Setup slack of the synthesized netlist, layout estimate and before buffering | | +72 ps, 0 ps | make synth |
-| Cells, registers, area of the synthesized netlist | | 538,616 cells, 88,907 registers, 199,435 um2 | make synth |
-| Equivalence with the RTL: 11 units and the flat synthesized netlist | proved | all proved, about 8 minutes; no routed netlist of this RTL exists | make equiv |
-| Gate-level runs from unknown values on the synthesized netlist: one 352x288 job, an abort and a new job | pass | 2 of 2 pass, 41,587 and 15,086 cycles | make netsim |
-| Tests of the integer engine | | 201 unit and 139 top-level tests pass, three top-level tests are listed known issues, model self-test 67 checks | make test |
-| Wall time of the continuous integration run, clean clone, empty HOME | 30 minutes | 37 min 55 s on 8 cores while equivalence and synthesis runs shared the machine; 88 min 12 s on 2 cores of the tree before the lookahead units, with other work on the other cores | .ci/run |
+| Mutant table of the integer engine, rows 1 to 96 | at most 2 waived, no survivor | 74 killed, 7 proved equivalent, 2 waived (49, 78), 13 retired, no survivor | make mutants, make mutants-proofs |
+| Setup slack at 333 MHz, slow corner, routed | 0 ps or more | +326.8 ps, TNS 0 | make pnr |
+| Hold slack at the fast corner, routed | 0 ps or more | +17.6 ps, TNS 0 | make pnr |
+| Setup slack at the fast corner, hold slack at the slow corner, routed | 0 ps or more | +1,125.9 ps, +41.4 ps | make pnr |
+| Router DRC violations on the final routed database, unrouted nets | 0 | 0, 0 | make pnr |
+| Layout, the whole block | | 620 x 620 um die, 86 macros, 659,041 cells (without fill, decap and tap), 88,856 registers, 0.348 utilization outside the macros, 67.8 minutes of stage time, 10.1 GB | make pnr |
+| Setup slack of the synthesized netlist, layout estimate and before buffering | | +59 ps, 0 ps | make synth |
+| Cells, registers, area of the synthesized netlist | | 538,768 cells, 88,904 registers, 199,430 um2 | make synth |
+| Equivalence with the RTL: 11 units, the flat synthesized netlist, the routed netlist | proved | all proved: units and flat netlist in about 19 minutes on a shared machine, routed against flat 62 s | make equiv (ROUTED=) |
+| Gate-level runs from unknown values on the synthesized and the routed netlist: one 352x288 job, an abort and a new job | pass | 2 of 2 pass on each, 41,587 and 15,086 cycles | make netsim (NETLIST=) |
+| Tests of the integer engine | | 201 unit and 143 top-level tests pass, three top-level tests are listed known issues, model self-test 67 checks | make test |
+| Wall time of the continuous integration run, clean clone, empty HOME | 30 minutes | 59 min 4 s on 8 cores while two layouts, equivalence and gate-level runs shared the machine; 88 min 12 s on 2 cores of the tree before the lookahead units, with other work on the other cores | .ci/run |
 
 The refinement engine's figures are listed below. Its throughput rows use the
 integer engine's conditions above, with the integer model's records fed at
@@ -327,16 +326,16 @@ with the same skip rule, over two frame pairs of each 352x288 sequence with
 | Functional cover points of the refinement top-level bench | every bin hit or waived | 159 bins, 151 hit and 8 waived with reasons in the Verilator run (158 hit and 1 waived in the simulator logs of make test-frac) | make coverage-frac |
 | Formal proofs: input FIFO, input wait, record order from the sequencer, bi pairing of both lanes' final tiles, result records, window reads and releases, completion bound | proved | all seven proved by k-induction at full size, each cover reached (the window proof's at a CTU release), each planted fault found, the whole target with the integer engine's proofs in 7 to 8 minutes with two jobs | make formal |
 | Mutant rows 97 to 126, drawn across the refinement engine's units | at most 2 waived, no survivor | 28 killed, 2 proved equivalent (103, 122), no survivor, none waived | make mutants, make mutants-proofs |
-| Setup slack at 333 MHz, slow corner, routed | 0 ps or more | +319.6 ps, TNS 0 | make pnr-frac |
-| Hold slack at the fast corner, routed | 0 ps or more | +13.6 ps, TNS 0 | make pnr-frac |
-| Setup slack at the fast corner, hold slack at the slow corner, routed | 0 ps or more | +1,134.1 ps, +81.5 ps | make pnr-frac |
-| Router DRC violations, unrouted nets | 0 | 0, 0 | make pnr-frac |
-| Layout, the whole block | | 580 x 580 um die, 81 macros, 733,533 cells, 62,114 registers, 0.447 utilization outside the macros, 86.5 minutes of stage time, 9.5 GB | make pnr-frac |
-| Setup slack of the synthesized netlist, layout estimate and before buffering | | +112 ps, 0 ps | make synth-frac |
-| Cells, registers, area of the synthesized netlist | | 547,789 cells, 62,279 registers, 196,074 um2 | make synth-frac |
-| Equivalence with the RTL: 11 units, the flat synthesized netlist, the routed netlist | proved | all proved in one run, 5 minutes 35 seconds, routed against flat 47 s; again on the present RTL after the shared-unit changes, the routed step in 24 minutes | make equiv-frac (ROUTED=) |
+| Setup slack at 333 MHz, slow corner, routed | 0 ps or more | +463.9 ps, TNS 0 | make pnr-frac |
+| Hold slack at the fast corner, routed | 0 ps or more | +17.5 ps, TNS 0 | make pnr-frac |
+| Setup slack at the fast corner, hold slack at the slow corner, routed | 0 ps or more | +1,176.7 ps, +57.5 ps | make pnr-frac |
+| Router DRC violations on the final routed database, unrouted nets | 0 | 0, 0 | make pnr-frac |
+| Layout, the whole block | | 580 x 580 um die, 81 macros, 629,441 cells, 62,069 registers, 0.405 utilization outside the macros, 55.9 minutes of stage time, 8.8 GB | make pnr-frac |
+| Setup slack of the synthesized netlist, layout estimate and before buffering | | +6 ps, -387 ps (the window's macro address nets, which buffering mends) | make synth-frac |
+| Cells, registers, area of the synthesized netlist | | 544,830 cells, 62,234 registers, 195,894 um2 | make synth-frac |
+| Equivalence with the RTL: 11 units, the flat synthesized netlist, the routed netlist | proved | 11 units proved (73 s) and the routed netlist proved equal to the flat one (122 s); the flat netlist against the netlist synthesized by units had no answer (missed, see known issues) | make equiv-frac (ROUTED=) |
 | Gate-level runs from unknown values on the synthesized and the routed netlist: one reference at 16x16, two references at 32x32 | pass | 2 of 2 pass on each, 54,111 and 72,335 cycles | make netsim-frac (NETLIST=) |
-| Tests | | 41 unit, 43 top-level and 15 system tests pass, model self-test 137 checks | make test |
+| Tests | | 41 unit, 50 top-level and 15 system tests pass, model self-test 137 checks | make test |
 
 The lookahead engine's figures are listed below. Its throughput rows take a
 3840x512 picture (lowres 1920x256) with two references, RX 64, RY 32 and CAP
@@ -345,17 +344,17 @@ and average over lowres CTU rows 1 and 2.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Cycles per lowres CTU, two references, 8 bits, 10 bits | 10,880 | 2,845, 3,663 | make test (la_perf_8, la_perf_10) |
+| Cycles per lowres CTU, two references, 8 bits, 10 bits | 10,880 | 2,861, 3,667 | make test (la_perf_8, la_perf_10) |
 | AXI read traffic against one read per current sample and per lowres reference sample per lowres CTU row | 1.15 | 1.016 at 8 bits, 1.008 at 10 bits | make test (la_perf_8, la_perf_10) |
 | Bytes written against the lowres picture, map and summary | equal | 614,432 of 614,432 at 8 bits, 1,105,952 of 1,105,952 at 10 bits | make test (la_perf_8, la_perf_10) |
 | Fetch engine alone, cycles per lowres CTU: current region at 8 and 10 bits, with two references' stripes at 10 bits | | 989, 1,981, 3,396 | make test (la_fetch_rate_*) |
 | Intra estimate alone, cycles per interior lowres CTU | | 574.6 | make test (unit_la_intra_rate) |
-| Writer alone with every channel ready, cycles per lowres CTU at 8 and 10 bits | | 269, 485 | make test (la_write_rate_8, la_write_rate_10) |
+| Writer alone with every channel ready, cycles per lowres CTU at 8 and 10 bits | | 267, 454 | make test (la_write_rate_8, la_write_rate_10) |
 | Current buffer read grant with three consumers | stated bound | within two grants of the others, asserted in every run | make test (current buffer checker) |
 | Setup slack of the synthesized netlist, layout estimate and before buffering | | +2 ps, 0 ps | make synth-la |
 | Cells, registers, area of the synthesized netlist | | 604,272 cells, 107,409 registers, 211,625 um2 with 88 macros | make synth-la |
 | Mutant rows 127 to 156, drawn across the intra estimate, results unit and writer | at most 2 waived, no survivor | 27 killed, 1 proved equivalent (155), 2 waived (145, 153), no survivor | make mutants, make mutants-proofs |
-| Tests | | 76 unit rows (register unit 3, reducing fetch path 23, intra estimate 19, results 5, writer 26) and 30 top-level rows pass, model self-test 118 checks | make test |
+| Tests | | 81 unit rows (register unit 3, reducing fetch path 23, intra estimate 19, results 5, writer 31) and 38 top-level rows pass, model self-test 118 checks | make test |
 
 ## Known issues
 
@@ -388,30 +387,37 @@ The known issues are listed below, each with its reason.
   The testsrc2 crop moves (4, 2) and (4, 4) in alternate frames, because the
   crop rounds the row offset to even on a 4:2:0 source. The mandelbrot pan and
   zoom meet the target.
-- The integer engine has no routed layout of its present RTL. The last
-  complete layout (release 1.0) missed hold at the fast corner by 0.6 ps on
-  one endpoint (u_cur_buf.fifo_row_reg[4][0]) with setup, routing and DRC met.
-  Two attempts on release 1.1 were stopped in global routing: with a hold
-  margin of 50 ps, and with 20 ps before routing and a repair of 5 ps on the
-  routed wires, which passes on the refinement engine. In both, clock tree
-  synthesis left 60,000 to 81,000 ends below the margin, the repair stopped at
-  its limit of a fifth of the cells (about 130,000 buffers) with the register
-  port's input registers still 330 ps short, and global routing began about
-  49,000 tracks over capacity. The hold shortfall comes from the 50 ps clock
-  uncertainty, which the constraints apply to hold as well as setup, against
-  a minimum input delay of 60 ps and the whole clock insertion delay. The next
-  attempt should give hold its own uncertainty and raise the repair's buffer
-  limit. No routed netlist of the present RTL exists, so the equivalence
-  check and the netlist runs of the integer engine cover the synthesized
-  netlist only.
-- `make pnr` and `make pnr-frac` each take 70 to 85 minutes of stage time and
-  up to 11.3 GB, and run outside continuous integration. A change to
+- The integer engine is laid out on a 620 um die with 4 um macro halos,
+  against the refinement engine's 580 um die and 2 um halos. On the 580 um die
+  its global routing overflowed by about 21,000 tracks in a channel between
+  window macros and the top edge, after the hold repair, and the flow stopped
+  there. The constraints give hold a clock uncertainty of 20 ps against 50 ps
+  for setup, because hold compares one clock edge with itself. With 50 ps on
+  both, the earlier attempts left 60,000 to 81,000 ends short of hold after
+  clock tree synthesis.
+- The registers behind the input ports see the whole insertion delay of the
+  clock tree against a minimum input delay of 60 ps, so hold repair pads the
+  register port's inputs by about 550 ps, and the five worst setup paths of
+  the integer layout end at the register port's write data.
+- `make pnr` and `make pnr-frac` take 68 and 56 minutes of stage time and
+  up to 10.1 GB, and run outside continuous integration. A change to
   syn/config.mk or its hooks needs the layout's build folder removed before
   the next run.
 - `make equiv` proves the flat netlist through a second synthesis that keeps
   ten units in place, because one proof of the flat netlist against the RTL
   had no answer after 38 minutes. `make equiv-frac` does the same with eleven
-  units of the refinement engine. The refinement engine's netlist runs cover single
+  units of the refinement engine.
+- `make equiv-frac` misses one step on the present netlist. The eleven units
+  and the routed netlist against the flat synthesized netlist are proved, but
+  the flat synthesized netlist against the netlist synthesized by units ended
+  with no answer: 2,932 of its registers are copies with no partner in the
+  other netlist, and the search ran out of its budget at 3,600 s, again at
+  2,400 s with the reset named and at 1,200 s with registers paired by name.
+  The flat netlist synthesized before the ports were given drivers and loads
+  was proved by the same step. The present RTL gives a netlist identical to
+  the one laid out, and both gate-level runs pass on it and on the routed
+  netlist.
+- The refinement engine's netlist runs cover single
   8-bit jobs only, with no 10-bit job, abort, read error or queued job at gate
   level.
 - The integer engine's netlist runs cover only jobs of 16x16 blocks with one
@@ -428,10 +434,11 @@ The known issues are listed below, each with its reason.
   fetch engine's and the search controller's contracts at the window's ports,
   which the bound checker checks in every test.
 - Mutant row 78 (the reset value of the search unit's stream mode register)
-  is waived in place of row 41, which is now proved equivalent. job_clear
-  reloads the register before every job, so no test sees it, and proofs of
-  the search unit from a start shared by both copies were stopped unfinished
-  (the last after 36 minutes). Rows 41, 103 and 122 are proved from one start
+  is waived. job_clear reloads the register before every job, so no test
+  sees it, and proofs of the search unit from a start shared by both copies
+  were stopped unfinished (the last after 36 minutes). Row 41, which had been
+  proved equivalent, is retired because the fetch engine's failing-address
+  register that it changed no longer exists. Rows 103 and 122 are proved from one start
   state shared by both copies, with the RAM macros' read data shared and their
   pins compared (dv/mutants/README.rst). The proved rows run in make
   mutants-proofs, outside continuous integration. kme_ram_sp has no live row
@@ -460,9 +467,10 @@ The known issues are listed below, each with its reason.
   frac_reset_drain_long end in a fault of Verilator 5.052's coroutine runtime;
   both rows pass in the simulator, whose logs show those bins hit.
 - The continuous integration run misses its half-hour aim. On the final tree
-  it passed in 37 min 55 s on eight cores, while equivalence and synthesis
-  runs shared the machine, against 21 min 30 s on eight idle cores before the
-  lookahead engine's rows and proofs were added. With two jobs on two cores,
+  it passed in 59 min 4 s on eight cores, while two layouts, equivalence
+  checks and gate-level runs shared the machine, against 37 min 55 s for the
+  tree before with lighter sharing and 21 min 30 s on eight idle cores before
+  the lookahead engine's rows and proofs were added. With two jobs on two cores,
   while other work ran on the other six, the tree before the lookahead units
   passed in 88 min 12 s, inside the 120-minute limit of a two-core machine.
   The final tree was not timed on two cores. Most of the time goes to the
@@ -482,10 +490,13 @@ The known issues are listed below, each with its reason.
 - The four reuse register arrays take more than half of the gates by the
   rough count that synthesis prints, and are the first candidate for area
   work.
-- slang reports three warnings on kme_top (unused ports kept for the block's
-  interfaces and the results unit's idle, read by its checker). Verilator
-  waives the same cases in rtl/lint/waivers.vlt. On kme_frac_top every slang
-  warning is waived by name in rtl/lint/slang_frac_waivers.txt.
+- Every slang run of make lint fails on any warning that its list in
+  rtl/lint does not waive by name with a reason: slang_waivers.txt (kme_top,
+  three unused ports and nets kept for the block's interfaces and the results
+  unit's checker), slang_frac_waivers.txt (kme_frac_top),
+  slang_la_units_waivers.txt (the four lookahead units) and
+  slang_la_waivers.txt (kme_la_top). Verilator's waivers are in
+  rtl/lint/waivers.vlt.
 - The register port takes at most one write and one read every two cycles.
 - The system bench gives each engine its own memory object, holding a copy
   of the same pictures, rather than one memory with two ports, because the
@@ -494,7 +505,7 @@ The known issues are listed below, each with its reason.
   kme_search.v (684 lines, about 20 of logic beside its ports, nets and
   instances), the three top levels (kme_la_top.v 932 lines, almost all port
   connections), kme_la_intra.v (655 lines, about 270 of logic) and
-  kme_la_results.v (688 lines, about 300 of logic). kme_fetch.v is 596 lines
+  kme_la_results.v (688 lines, about 300 of logic). kme_fetch.v is 574 lines
   after its split.
 - The lookahead engine has no coverage run, proofs, layout, equivalence check
   or netlist run yet: its lists are left out of make coverage, and its
