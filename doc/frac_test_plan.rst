@@ -809,24 +809,24 @@ failed on 24,534 flops of the earlier netlist before the one-reference list
 was written.
 
 The figures measured by ``make netsim-frac`` on the netlist of ``make
-synth-frac`` (547,789 cells, 62,279 flops), with the two scenarios run one
-after the other (JOBS=1), are listed below. Cycles are counted by the flop checker from the
+synth-frac`` (544,830 cells, 62,234 flops) and on the routed netlist of
+``make pnr-frac`` (62,069 flops), with the two scenarios run in parallel, are
+listed below. Cycles are counted by the flop checker from the
 start of the run. Wall times include the build and were taken on a heavily
 loaded shared machine.
 
-====================  ======  =========  ===============  ======
-Scenario              Cycles  Wall time  Unknown flops    Result
-                                         at the trailer
-====================  ======  =========  ===============  ======
-netsim_frac_one_ref   54,111  267 s      24,396           Pass
-netsim_frac_two_ref   72,335  189 s      1,240            Pass
-====================  ======  =========  ===============  ======
+====================  ======  ===========  ===========  ===============  ======
+Scenario              Cycles  Synthesized  Routed       Unknown flops    Result
+                              wall time    wall time    at the trailer
+====================  ======  ===========  ===========  ===============  ======
+netsim_frac_one_ref   54,111  386 s        537 s        24,396           Pass
+netsim_frac_two_ref   72,335  237 s        381 s        1,240            Pass
+====================  ======  ===========  ===========  ===============  ======
 
-Every unknown flop at the trailers was of a listed register without a reset.
-The jobs themselves took 53,672 and 71,874 cycles, as in RTL runs of the
-same plusargs and seeds. The routed netlist of ``make pnr-frac`` from the same synthesized netlist
-(62,114 flops) passed both scenarios, with the same cycle counts and the same
-unknown flops at the trailers, in 269 s and 105 s.
+Every unknown flop at the trailers was of a listed register without a reset,
+on the netlist of ``make synth-frac`` and on the routed netlist of ``make
+pnr-frac``. The jobs themselves took 53,672 and 71,874 cycles, as in RTL runs
+of the same plusargs and seeds.
 
 Equivalence Check
 -----------------
@@ -842,29 +842,31 @@ fetch engine's field inputs open and synthesis ties them low. Its reference
 holds no other unknown value.
 
 The figures measured by one run of ``make equiv-frac`` with ``ROUTED`` naming
-the routed netlist of ``make pnr-frac`` (5 minutes 35 seconds in all, units
-two at a time with one thread each, on a machine shared with other runs) are
-listed below.
+the routed netlist of ``make pnr-frac`` (units two at a time with one thread
+each, on a machine shared with other runs) are listed below. The compared
+points were not read from this run.
 
-=====================  =========  ========  ========
-Step                   Wall time  Compared  Result
-                                  points
-=====================  =========  ========  ========
-Synthesis by units     77 s       \-        Done
-kme_frac_lane          75 s       1,815     Proved
-kme_window             29 s       11,084    Proved
-kme_frac_bi            17 s       48        Proved
-kme_fetch              16 s       2,383     Proved
-kme_frac_seq           12 s       324       Proved
-kme_cur_buf            18 s       6,815     Proved
-kme_frac_results       7 s        134       Proved
-kme_job_ctrl           8 s        1,365     Proved
-kme_frac_regs          7 s        1,284     Proved
-kme_frac_input         2 s        237       Proved
-kme_frac_top           4 s        19,973    Proved
-Flat netlist           129 s      151,241   Proved
-Routed netlist         47 s       146,077   Proved
-=====================  =========  ========  ========
+=====================  =========  ===========
+Step                   Wall time  Result
+=====================  =========  ===========
+Synthesis by units     63 s       Done
+kme_frac_lane          61 s       Proved
+kme_window             13 s       Proved
+kme_cur_buf            13 s       Proved
+kme_fetch              11 s       Proved
+kme_frac_bi            9 s        Proved
+kme_frac_seq           8 s        Proved
+kme_frac_regs          5 s        Proved
+kme_job_ctrl           5 s        Proved
+kme_frac_results       3 s        Proved
+kme_frac_input         2 s        Proved
+kme_frac_top           2 s        Proved
+Flat netlist           3,098 s    No answer
+Routed netlist         122 s      Proved
+=====================  =========  ===========
 
-The routed netlist (62,114 flops) came from the layout of this synthesized
-netlist, and its step ran in the same run as the others.
+The flat netlist step ended with its budget spent. 2,932 registers of the flat
+netlist are copies with no partner in the netlist by units, and the search for
+a relation between the registers found none. The same step had no answer with
+the reset named (2,400 s) or with the registers paired by name (1,200 s). The
+present RTL gives a netlist identical to the one laid out.

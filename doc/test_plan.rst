@@ -587,24 +587,22 @@ was forced on the read address path was caught at the port first. The scan at
 the trailers failed on 1,352 flops of ``u_job_ctrl.slot1_reg`` before that
 register was listed.
 
-The figures measured by ``make netsim`` on the netlist of ``make synth`` of
-release 1.1 with the oldest-first grant of search points, with the two
-scenarios run in parallel, are listed below. Wall
-times include the build and depend on the load of the shared machine, which
-was heavy during this run (release 1.0 took 126 s and 93 s under a light
-load).
+The figures measured by ``make netsim`` on the netlist of ``make synth`` and
+on the routed netlist of ``make pnr``, with the two scenarios run in parallel,
+are listed below. Wall times include the build and depend on the load of the
+shared machine, which was heavy during these runs.
 
-=====================  ======  ===========  ================  =========
-Scenario               Cycles  Wall time    Unknown flops at  Result
-                                            the trailers
-=====================  ======  ===========  ================  =========
-netsim_cif_noise       41,587  769 s        16,086            Pass
-netsim_abort_restart   15,086  637 s        16,296, 14,944    Pass
-=====================  ======  ===========  ================  =========
+=====================  ======  ===========  ===========  ================  ======
+Scenario               Cycles  Synthesized  Routed       Unknown flops at  Result
+                               wall time    wall time    the trailers
+=====================  ======  ===========  ===========  ================  ======
+netsim_cif_noise       41,587  439 s        224 s        16,086            Pass
+netsim_abort_restart   15,086  235 s        113 s        16,296, 14,944    Pass
+=====================  ======  ===========  ===========  ================  ======
 
-Every unknown flop at the trailers was of a listed register without a reset.
-The cycle counts equal those of the same rows in the RTL runs. The routed
-netlist of release 1.1 has not been simulated.
+Every unknown flop at the trailers was of a listed register without a reset,
+on both netlists. The cycle counts equal those of the same rows in the RTL
+runs.
 
 Equivalence Check
 -----------------
@@ -619,32 +617,29 @@ macros are compared at their pins. Only a proof passes. The steps and the
 settings of the jobs are given in the Tool Set-up document, section
 Equivalence Check.
 
-The figures measured by ``make equiv`` on the same netlist (19 minutes 26
-seconds in all, units two at a time with one thread each, on a heavily loaded
-machine) are listed below.
+The figures measured by ``make equiv`` on the same netlist (units two at a
+time with one thread each, on a heavily loaded machine), and by its routed
+step on the netlist of ``make pnr``, are listed below. The compared points were
+not read from these runs.
 
-=====================  =========  ============  ========
-Step                   Wall time  Compared      Result
-                                  points
-=====================  =========  ============  ========
-Synthesis by units     260 s      \-            Done
-kme_search             502 s      16,006        Proved
-kme_reuse              483 s      2,560         Proved
-kme_pred               225 s      490           Proved
-kme_window             61 s       11,084        Proved
-kme_results            58 s       430           Proved
-kme_fetch              27 s       2,383         Proved
-kme_sad_array          27 s       54            Proved
-kme_cur_buf            18 s       6,815         Proved
-kme_job_ctrl           15 s       1,477         Proved
-kme_regs               12 s       1,396         Proved
-kme_top                3 s        14,354        Proved
-Flat netlist           169 s      205,516       Proved
-Routed netlist         \-         \-            Not run
-=====================  =========  ============  ========
-
-The routed netlist of release 1.1 was not available when these figures were
-taken, so its step has not run.
+=====================  =========  ========
+Step                   Wall time  Result
+=====================  =========  ========
+Synthesis by units     162 s      Done
+kme_reuse              446 s      Proved
+kme_pred               371 s      Proved
+kme_search             215 s      Proved
+kme_window             54 s       Proved
+kme_cur_buf            40 s       Proved
+kme_results            38 s       Proved
+kme_sad_array          31 s       Proved
+kme_fetch              31 s       Proved
+kme_job_ctrl           15 s       Proved
+kme_regs               15 s       Proved
+kme_top                6 s        Proved
+Flat netlist           192 s      Proved
+Routed netlist         62 s       Proved
+=====================  =========  ========
 
 Functional Cover Points
 =======================

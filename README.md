@@ -452,15 +452,7 @@ The known issues are listed below, each with its reason.
   one property. The proof starts from reset without job_stop or job_clear, and
   that a frame start while idle clears the same state as reset is argued, not
   proved. The frac_window proof reaches its release cover by leaving each
-  block's tile grid free, a sound over-approximation. The layout of the
-  refinement engine was made from the record input's text before four assign
-  statements were reordered for formatting, and the equivalence run proved the
-  routed netlist against the final text. The layout also predates the
-  lookahead engine's changes to the shared units. Synthesis of the present
-  RTL gives the netlist that was laid out, the same text apart from the names
-  of registers in four moved hierarchies. make equiv-frac proves that netlist
-  equal to the present RTL, and the routed netlist equal to it (24 minutes for
-  the routed step, because the register names differ).
+  block's tile grid free, a sound over-approximation.
 - The quarter round never waited on the previous block in any run, so its cover
   bin is waived and that wait rests on reasoning. Seven bins of resets in each
   job phase are waived in the Verilator run only, because frac_reset_phases and
