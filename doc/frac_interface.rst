@@ -82,8 +82,9 @@ The register port behaves as the integer engine's: address bits 1:0 are
 ignored, a write changes the bytes whose strobe is set, the write address and
 data can arrive in either order, every response is OKAY, unmapped addresses
 read as zero and ignore writes, and a read and a write accepted in one cycle
-are ordered read first. A hardware event that sets an ``IRQ_STATUS`` bit in
-the cycle of a write of 1 to clear it leaves the bit set.
+are ordered read first. A write of 1 to clear a bit of ``IRQ_STATUS`` that
+is accepted no later than the cycle in which an event sets the bit leaves it
+set, and one accepted later clears it.
 
 The register map is listed below. Addresses are byte offsets.
 
@@ -145,6 +146,11 @@ CFG_ERR   A submit fails the parameter check
 OVERFLOW  A submit finds the queue full
 FLUSHED   A trailer with status flushed is accepted by the stream sink
 ========  =====================================================================
+
+``DONE``, ``ERROR``, ``ABORTED`` and ``FLUSHED`` are set in the cycle after the
+handshake of the trailer that sets them. ``ABORTED`` from an abort that finds
+no job to stop or flush is set two cycles after that ``CTRL`` write is
+accepted.
 
 ``irq`` is high while any bit of ``IRQ_STATUS`` AND ``IRQ_ENABLE`` is set.
 ``ERR_ADDR`` and ``ERR_INFO`` capture the first failure of a job and keep it
