@@ -300,7 +300,7 @@ at 10 bits.
 | Equivalence with the RTL: 11 units, the flat synthesized netlist, the routed netlist | proved | all proved: units and flat netlist in about 19 minutes on a shared machine, routed against flat 62 s | make equiv (ROUTED=) |
 | Gate-level runs from unknown values on the synthesized and the routed netlist: one 352x288 job, an abort and a new job | pass | 2 of 2 pass on each, 41,587 and 15,086 cycles | make netsim (NETLIST=) |
 | Tests of the integer engine | | 201 unit and 143 top-level tests pass, three top-level tests are listed known issues, model self-test 67 checks | make test |
-| Wall time of the continuous integration run, clean clone, empty HOME | 30 minutes | 59 min 4 s on 8 cores while two layouts, equivalence and gate-level runs shared the machine; 88 min 12 s on 2 cores of the tree before the lookahead units, with other work on the other cores | .ci/run |
+| Wall time of the continuous integration run, clean clone, empty HOME | 30 minutes | 28 min 46 s on 8 idle cores; 59 min 4 s on 8 cores while two layouts, equivalence and gate-level runs shared the machine; 88 min 12 s on 2 cores of the tree before the lookahead units, with other work on the other cores | .ci/run |
 
 The refinement engine's figures are listed below. Its throughput rows use the
 integer engine's conditions above, with the integer model's records fed at
@@ -458,14 +458,13 @@ The known issues are listed below, each with its reason.
   job phase are waived in the Verilator run only, because frac_reset_phases and
   frac_reset_drain_long end in a fault of Verilator 5.052's coroutine runtime;
   both rows pass in the simulator, whose logs show those bins hit.
-- The continuous integration run misses its half-hour aim. On the final tree
-  it passed in 59 min 4 s on eight cores, while two layouts, equivalence
-  checks and gate-level runs shared the machine, against 37 min 55 s for the
-  tree before with lighter sharing and 21 min 30 s on eight idle cores before
-  the lookahead engine's rows and proofs were added. With two jobs on two cores,
+- The continuous integration run meets its half-hour aim only on eight idle
+  cores. On the present tree it passed in 28 min 46 s on eight idle cores and
+  in 59 min 4 s on eight cores while two layouts, equivalence checks and
+  gate-level runs shared the machine. With two jobs on two cores,
   while other work ran on the other six, the tree before the lookahead units
   passed in 88 min 12 s, inside the 120-minute limit of a two-core machine.
-  The final tree was not timed on two cores. Most of the time goes to the
+  The present tree was not timed on two cores. Most of the time goes to the
   Verilator builds of the top-level benches for make coverage and make
   coverage-frac and to the top-level rows, which take about four times as
   long on two cores.
